@@ -1,0 +1,32 @@
+// ============================================================================
+// jj_dec_flit_if.sv : Corrected flit from FEC decoder to RX checker
+// ============================================================================
+
+interface jj_dec_flit_if;
+  import jj_pkg::*;
+
+  logic       valid;
+  flit_t      flit;
+
+  // Clean null flit, large engines bypassed
+  logic       null_flit;
+
+  // Codeword events of this flit
+  logic [1:0] corrected;
+  logic       uncorrectable;
+
+  modport src(
+      output valid,
+      output flit,
+      output null_flit,
+      output corrected,
+      output uncorrectable
+  );
+  modport dst(
+      input valid,
+      input flit,
+      input null_flit,
+      input corrected,
+      input uncorrectable
+  );
+endinterface

@@ -1,0 +1,17 @@
+// ============================================================================
+// jj_enc_flit_if.sv : Encoded flit from flit builder to lane transmit
+// ============================================================================
+
+interface jj_enc_flit_if;
+  import jj_pkg::*;
+
+  // Flit with ACK and MSG at zero, CRC and parity computed that way. The
+  // builder issues against LANE_FIFO_DEPTH credits, one returned per pop.
+  logic  valid;
+  flit_t flit;
+  logic  replay;
+  logic  pop;
+
+  modport src(output valid, output flit, output replay, input pop);
+  modport dst(input valid, input flit, input replay, output pop);
+endinterface
