@@ -3,7 +3,7 @@
 // ============================================================================
 
 interface jj_dec_flit_if;
-  import jj_pkg::*;
+  import jj_pkg::flit_t;
 
   logic       valid;
   flit_t      flit;

@@ -4,6 +4,9 @@
 
 package jj_pkg;
 
+  /* verilator lint_off UNUSEDPARAM */  // Shared constants, no one build uses them all
+  /* verilator lint_off UNUSEDSIGNAL */  // Field helpers read only part of their argument
+
   import jj_tables_pkg::*;
 
   // ==========================================================================
@@ -230,6 +233,11 @@ package jj_pkg;
   localparam int unsigned LANE_ID_BITS   = 5;
   localparam logic [63:0] TS_SYNC        = 64'hb4e2_1d87_6a39_c5f0;
 
+  // Training words come in sequences that start where the wire-word count is
+  // a multiple of TS_SEQ_WORDS. The last word of each carries the reseed
+  // marker, and a lane enters or leaves training only at that boundary.
+  localparam int unsigned TS_SEQ_WORDS   = 8;
+
   typedef logic [WORD_BITS-1:0] word_t;
 
   // Fields of a training word. Bits 127:96 are the complement of 95:64.
@@ -412,5 +420,8 @@ package jj_pkg;
   function automatic seq_t seq_diff(input seq_t value, input seq_t base);
     return value - base;
   endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on UNUSEDPARAM
 
 endpackage

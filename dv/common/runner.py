@@ -1,0 +1,115 @@
+# ============================================================================
+# runner.py : Build and run one cocotb test on Verilator
+# ============================================================================
+
+import hashlib
+import os
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.check_results import get_results
+
+ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_SEED = 1
+
+
+class SimulationFailed(Exception):
+    """A simulation ended with a failing cocotb test or an assertion."""
+
+    def __init__(self, log):
+        self.log = Path(log)
+        tail = self.log.read_text(errors="replace").splitlines()[-40:] if self.log.exists() else []
+        super().__init__("\n".join([f"failed, see {self.log}", *tail]))
+
+
+def read_file_list(file_list):
+    """Sources and include folders of a .f list, paths relative to the root."""
+    sources, includes = [], []
+    for line in (ROOT / file_list).read_text().splitlines():
+        entry = line.split("//")[0].split("#")[0].strip()
+        if entry.startswith("+incdir+"):
+            includes.append(ROOT / entry[len("+incdir+") :])
+        elif entry:
+            sources.append(ROOT / entry)
+    return sources, includes
+
+
+def run(
+    toplevel,
+    test_module,
+    file_lists=(),
+    sources=(),
+    parameters=None,
+    defines=None,
+    testcase=None,
+    seed=None,
+    timing=False,
+    extra_args=(),
+):
+    """Build toplevel and run the cocotb tests of test_module against it.
+
+    Every pytest item gets its own build folder under build/, named from the
+    test, the parameters and the defines, so pytest-xdist workers never share
+    one. Returns the simulation log.
+    """
+    parameters = dict(parameters or {})
+    defines = dict(defines or {})
+    seed = int(os.environ.get("JJ_SEED", seed or DEFAULT_SEED))
+    item = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    key = repr((item, toplevel, test_module, sorted(parameters.items()),
+                sorted(defines.items()), timing, tuple(extra_args)))
+    tag = hashlib.sha1(key.encode()).hexdigest()[:12]
+    build_dir = ROOT / os.environ.get("JJ_BUILD_DIR", "build/sim") / f"{toplevel}-{tag}"
+
+    files, includes = [], []
+    for file_list in file_lists:
+        list_sources, list_includes = read_file_list(file_list)
+        files += list_sources
+        includes += list_includes
+    files += [ROOT / source for source in sources]
+
+    # Split the C++ build jobs between the pytest-xdist workers
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, 4 // workers)
+
+    build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+    if timing:
+        build_args.append("--timing")
+    build_args += list(extra_args)
+
+    simulator = cocotb_tools.runner.get_runner("verilator")
+    log = build_dir / "build.log"
+    try:
+        simulator.build(
+            sources=files,
+            includes=includes,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            defines=defines,
+            build_args=build_args,
+            build_dir=build_dir,
+            log_file=log,
+        )
+        log = build_dir / f"{testcase or 'all'}.log"
+
+        # Rewrite asserts in the test modules only, because galois compiles
+        # its own functions with numba, which fails on rewritten asserts
+        rewrite = os.environ.get("COCOTB_REWRITE_ASSERTION_FILES", "test_*.py")
+        results = simulator.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            testcase=testcase,
+            seed=seed,
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            log_file=log,
+            extra_env={"COCOTB_REWRITE_ASSERTION_FILES": rewrite},
+        )
+    except (SystemExit, RuntimeError) as error:
+        raise SimulationFailed(log) from error
+
+    # A run that collected no cocotb test is a failure, never a pass
+    tests, failures = get_results(results)
+    if tests == 0 or failures:
+        raise SimulationFailed(log)
+    return log
