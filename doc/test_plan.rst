@@ -1,0 +1,174 @@
+###################
+Juja-DLL Test Plan
+###################
+
+1 Approach
+==========
+
+The tests are cocotb 2.1 on Verilator, run by pytest. Every test is self-checking, uses a fixed seed, starts from random initial state (``--x-initial unique``) with assertions on, and applies backpressure, errors and resets in mid-traffic where the unit has them. Expected values come from Python models written from the Juja-DLL Interface Specification or from independent implementations (a bitwise CRC, galois and reedsolo), never from the design. A check that cannot run fails, and a new test that fails stays in the suite as an expected failure with its reason.
+
+Only the hardest units get a testbench of their own. The rest of the design is verified at the top level, where two instances run back to back through a Python channel model with a configurable delay (8 cycles each way by default) that injects random and burst bit errors, lane skew of up to 8 words, bit offsets and lane-down events. cocotbext-axi drives and receives the streams, cocotbext-apb drives the registers, and a transaction-level reference model of the whole link predicts delivery and counters.
+
+2 Unit testbenches
+==================
+
+The unit testbenches are listed in the table below. "Written" means that the test file exists in the repository.
+
+========================  ========================  ==============================================  ==============
+Unit                      Testbench folder          Checks                                          Status
+========================  ========================  ==============================================  ==============
+Package and tables        dv/unit/pkg               CRC against a bitwise Python CRC, RS parity     Written
+                                                    and syndromes against galois, GF(2^8)
+                                                    products, null flits and late-stamp columns,
+                                                    scrambler, training word
+Wrappers                  dv/unit/common            RAM wrapper with sleep and access checks,       Written
+                                                    synchronizer, reset synchronizer, clock gate
+TX slot packer            dv/unit/tx_packer         Packing against a Python packer, close rule,    Written
+                                                    credit gate, framing errors, resynchronization
+                                                    after link-down, full rate with 64-byte
+                                                    packets
+Credit manager            dv/unit/credit_mgr        Counters at their limits, modulo-256 wrap,      Not built yet
+                                                    initial grant with held credits, protocol
+                                                    errors
+Flit builder              dv/unit/jj_flit_builder   CRC against the bitwise CRC and parity against  Written
+                                                    reedsolo and galois for random and corner
+                                                    flits, replay priority, full rate
+Message scheduler         dv/unit/jj_msg_sched      Priority, rotation bound, countdown with one    Not built yet
+                                                    RETRY, ACK order
+Replay and retry          dv/unit/replay            Window, ACK wrap and stale ACKs, selective      Written
+                                                    queue, go-back walk with ACKs, bank collisions
+                                                    and sleep
+Lane transmit             dv/unit/lane_tx           Striping at every width, scrambler, training    Written
+                                                    words, fall-through latency, late stamp
+Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Not built yet
+                                                    every width, returning lanes beside live ones
+FEC decoder               dv/unit/jj_fec_dec        No error, one symbol error at every position    Not built yet
+                                                    of each codeword, two or more errors, clean-
+                                                    null bypass, against galois and reedsolo
+RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, duplicates, sequence   Written
+                                                    wrap, long stalls, reorder full, reset in mid-
+                                                    traffic, against a Python receiver model
+RX unpacker               dv/unit/rx_unpack         Descriptor chains, spanning packets, pad code,  Not built yet
+                                                    abort beat, backpressure
+Power manager, registers  dv/unit/ctrl              Link state machine, APB access, clock           Not built yet
+                                                    crossing, W1C and counter rules
+========================  ========================  ==============================================  ==============
+
+3 Top-level tests
+=================
+
+The top-level tests are listed in the table below. Each one runs in the two-instance testbench, which is not built yet.
+
+================  ============================================================  ==============
+Test              Stimulus and checks                                           Status
+================  ============================================================  ==============
+bringup           Two instances from random initial state at every width from   Not built yet
+                  x2 to LANES, checking link state, widths and peer DEPTH
+traffic           Packets of 64 bytes to 4 KiB in every class, both             Not built yet
+                  directions, every width, random backpressure, scoreboard of
+                  exactly-once in-order delivery
+fec_correctable   Random correctable symbol errors, with CORRECTED and          Not built yet
+                  UNCORRECTABLE checked against the channel model
+light_load        Sparse packets with null flits between them, latency per      Not built yet
+                  packet
+bubbles           tvalid bubbles inside large packets at light load (R1)        Not built yet
+rx_stall          rx_tready low for long periods, with no replay counted and    Not built yet
+                  no loss (R4)
+single_class      All traffic in one class at full rate (R7)                    Not built yet
+starved_class     A blocked class behind a complete packet of another (S1)      Not built yet
+mixed_depth       Builds of DEPTH 64 and 256 back to back under RX stalls       Not built yet
+                  (R10)
+go_back           Forced bursts of five losses, with a resent flit and a go-    Not built yet
+                  back request lost again (S2)
+width             Every width step under full and light load, with skewed       Not built yet
+                  returning lanes and corrupted countdown headers, and the
+                  longest TX stream stall measured (R3, R5)
+idle              Idle entry and exit with an exhausted class released late, a  Not built yet
+                  corrupted last closing flit, data offered during the
+                  handshake, a corrupted IDLE_ACK and crossing requests (R2,
+                  S4, S6)
+retrain           CRC error bursts, a lane-down event and a silent far end,     Not built yet
+                  with the link-layer state kept
+reset             Core reset of one end and APB reset alone in mid-traffic and  Not built yet
+                  in mid-packet, with an access in the first cycle after each,
+                  checking abort beats and held credits (S3, S5)
+registers         Reset value, access type and effect of every register,        Not built yet
+                  counter clear against increment, interrupt set against clear
+================  ============================================================  ==============
+
+The corner cases of the requirements map to tests as listed in the table below.
+
+===  ============================================  ========================================
+ID   Corner case                                   Test
+===  ============================================  ========================================
+C1   A retransmitted flit is itself corrupted      go_back, and a directed case in
+                                                   fec_correctable
+C2   The only ACK-carrying flit is lost while the  rx_stall, with the last header before
+     sender sits at window full                    the stall ends lost
+C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence
+     retry                                         1023
+C4   A width change is requested while a go-back   width, with a forced go-back
+     walk runs
+C5   One end requests idle as the other asks for   idle, with a loss forced just before
+     a retry                                       IDLE_REQ
+===  ============================================  ========================================
+
+Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it.
+
+4 Cover points
+==============
+
+The functional cover points are listed in the table below. Line and branch coverage of the RTL is collected by make coverage, with a goal of 90% and a written reason for every exclusion.
+
+======================  ================================================================
+Cover point             Bins
+======================  ================================================================
+MSG                     Each CREDIT class, selective and go-back RETRY, each CONTROL
+                        type, sent and received
+Countdown               Each width step, with and without a RETRY in place of one count,
+                        switch on each count value seen first
+Hole tracker            1 to 4 tracked holes, a fifth hole, a second request, each go-
+                        back trigger
+Sequence                Wrap of N, U, R and H, selective retry across the wrap
+Credits                 Value wrap modulo 256 per class, available at 0 and at 1,020,
+                        held count at the advertised total
+Packing                 Packet spanning 2 to 18 flits, pad code at each slot, four
+                        descriptors in one flit, close on missing credits
+Reorder                 Bypass, store, release of an even and odd pair, skid in use,
+                        write to both halves in one cycle
+Replay                  Bank collision, walk skipping freed entries, queue full
+FEC                     Correction in each codeword, uncorrectable by each syndrome
+                        case, miscorrection caught by the CRC
+Link states             Every state and every transition of the state table
+Idle                    IDLE_NAK, crossing IDLE_REQ, each wake event
+Stream ports            Abort beat, fatal framing error, pad code closing a TX beat,
+                        backpressure on both streams
+Registers               Every interrupt bit, counter saturation, counter clear with an
+                        increment
+======================  ================================================================
+
+5 Measured targets
+==================
+
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value.
+
+===============  ====================================  ==========================  ==============
+Make target      Target                                Limit                       Status
+===============  ====================================  ==========================  ==============
+measure-latency  TX latency, x16, no gap pending       At most 12 cycles           Not built yet
+measure-latency  RX latency, x16, no gap pending       At most 16 cycles           Not built yet
+measure-goodput  Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Not built yet
+                 4 KiB, RX never stalls
+measure-errors   Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Not built yet
+measure-errors   Flits sent per bad flit               Under 1.3                   Not built yet
+measure-errors   Goodput at a 400 ns round trip        Reported as a stated limit  Not built yet
+measure-power    FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Not built yet
+                 5% load
+measure-width    TX stream stall during a width        At most 48 cycles           Not built yet
+                 change under full load
+===============  ====================================  ==========================  ==============
+
+6 Runs
+======
+
+CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (30 one-line faults across the units, each run against the test named in its table row). make synth and make pnr run for a release. Of these, make coverage, make formal, make mutants, make synth, make pnr and every measure target are not built yet.
