@@ -1,0 +1,306 @@
+// ============================================================================
+// jj_rx_unpack.sv : Released flits to RX stream beats
+// ============================================================================
+
+module jj_rx_unpack
+  import jj_pkg::*;
+#(
+    parameter int unsigned CLASSES = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    // Link state from the power manager
+    input logic link_down,
+
+    // Released flit payloads from the reorder buffer
+    jj_payload_if.dst flit,
+
+    // RX stream
+    output logic [ BEAT_BITS-1:0] rx_tdata,
+    output logic [BEAT_SLOTS-1:0] rx_tkeep,
+    output logic [BEAT_SLOTS-1:0] rx_tsop,
+    output logic [          31:0] rx_tclass,
+    output logic                  rx_tabort,
+    output logic                  rx_tvalid,
+    input  logic                  rx_tready,
+
+    // Credits of the packets started in the beat taken one cycle earlier
+    output logic [CLASSES-1:0][8:0] rx_delivered,
+
+    // Invalid descriptor in a released flit, held until link-down or reset
+    output logic desc_error
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned POS_BITS = 5;
+  localparam int unsigned END_BITS = 9;
+  localparam int unsigned FLIT_STARTS = 4;
+  localparam int unsigned SUM_BITS = 9;
+  localparam int unsigned DESC_CLASS_LSB = 8;
+
+  typedef logic [POS_BITS-1:0] pos_t;
+  typedef logic [END_BITS-1:0] end_t;
+
+  // Parsed beat between the parse stage, the output register and the skid
+  typedef struct packed {
+    logic                             cut;
+    logic [BEAT_SLOTS-1:0]            keep;
+    logic [BEAT_SLOTS-1:0]            sop;
+    logic [31:0]                      cls;
+    logic [CLASSES-1:0][SUM_BITS-1:0] credits;
+    beat_t                            data;
+  } beat_info_t;
+
+  // ==========================================================================
+  // Pipeline control
+  // ==========================================================================
+  // The pipeline moves as a whole while the skid register is empty, so the
+  // ready towards the reorder buffer comes from flops only.
+
+  logic     flush;
+  logic     skid_valid;
+  logic     abort_pending;
+  logic     advance;
+  logic     s1_valid;
+  payload_t s1_payload;
+  logic     s2_valid;
+  payload_t s2_payload;
+
+  assign flush      = rst || link_down;
+  assign advance    = !skid_valid && !abort_pending;
+  assign flit.ready = advance && !flush;
+
+  // ==========================================================================
+  // Stage 1: flit register
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      s1_valid <= 1'b0;
+    end else if (advance) begin
+      s1_valid <= flit.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && flit.valid) begin
+      s1_payload <= flit.payload;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: descriptor fields of every slot
+  // ==========================================================================
+
+  end_t                  slot_end [FLIT_SLOTS];
+  logic [FLIT_SLOTS-1:0] slot_pad;
+  logic [FLIT_SLOTS-1:0] slot_bad;
+  end_t                  s2_end   [FLIT_SLOTS];
+  logic [FLIT_SLOTS-1:0] s2_pad;
+  logic [FLIT_SLOTS-1:0] s2_bad;
+
+  always_comb begin
+    for (int s = 0; s < FLIT_SLOTS; s++) begin
+      desc_t desc;
+      desc        = desc_t'(s1_payload[s*SLOT_BITS+:DESC_BITS]);
+      slot_end[s] = END_BITS'(s) + END_BITS'(desc.len_m1) + END_BITS'(1);
+      slot_pad[s] = desc_is_pad(desc);
+      slot_bad[s] = !slot_pad[s] && !desc_is_valid(desc, CLASSES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      s2_valid <= 1'b0;
+    end else if (advance) begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s1_valid) begin
+      s2_payload <= s1_payload;
+      s2_end     <= slot_end;
+      s2_pad     <= slot_pad;
+      s2_bad     <= slot_bad;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor chain
+  // ==========================================================================
+  // Up to four descriptors per flit, each found from the end of the one
+  // before. Packets are at least four slots, so the fifth position is always
+  // past the flit.
+
+  end_t       remain;
+  logic       stopped;
+  end_t       position    [FLIT_STARTS+1];
+  logic       chain_done  [FLIT_STARTS+1];
+  pos_t       keep_end;
+  logic       chain_bad;
+  end_t       remain_next;
+  beat_info_t parsed;
+
+  always_comb begin
+    logic [1:0] cls;
+    cls           = '0;
+    parsed        = '0;
+    parsed.data   = BEAT_BITS'(s2_payload);
+    keep_end      = pos_t'(FLIT_SLOTS);
+    chain_bad     = 1'b0;
+    remain_next   = '0;
+    position[0]   = remain;
+    chain_done[0] = 1'b0;
+    for (int j = 0; j < FLIT_STARTS; j++) begin
+      position[j+1]   = position[j];
+      chain_done[j+1] = chain_done[j];
+      if (!chain_done[j]) begin
+        if (position[j] >= END_BITS'(FLIT_SLOTS)) begin
+          chain_done[j+1] = 1'b1;
+          remain_next     = position[j] - END_BITS'(FLIT_SLOTS);
+        end else begin
+          for (int s = 0; s < FLIT_SLOTS; s++) begin
+            if (position[j] == END_BITS'(s)) begin
+              if (s2_pad[s] || s2_bad[s]) begin
+                chain_done[j+1] = 1'b1;
+                keep_end        = pos_t'(s);
+                chain_bad       = s2_bad[s];
+              end else begin
+                cls                = s2_payload[s*SLOT_BITS+DESC_CLASS_LSB+:2];
+                position[j+1]      = s2_end[s];
+                parsed.sop[s]      = 1'b1;
+                parsed.cls[2*s+:2] = cls;
+                for (int c = 0; c < CLASSES; c++) begin
+                  if (cls == 2'(c)) begin
+                    parsed.credits[c] = parsed.credits[c] +
+                        SUM_BITS'(desc_credits(s2_payload[s*SLOT_BITS+:8]));
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    if (!chain_done[FLIT_STARTS]) begin
+      remain_next = position[FLIT_STARTS] - END_BITS'(FLIT_SLOTS);
+    end
+    for (int s = 0; s < FLIT_SLOTS; s++) begin
+      parsed.keep[s] = pos_t'(s) < keep_end;
+    end
+  end
+
+  // ==========================================================================
+  // Parse state and abort after link-down
+  // ==========================================================================
+
+  logic       s2_take;
+  logic       parsed_valid;
+  beat_info_t abort_beat;
+
+  assign s2_take      = advance && s2_valid && !stopped && !link_down;
+  assign parsed_valid = s2_take && keep_end != '0;
+
+  always_comb begin
+    abort_beat     = '0;
+    abort_beat.cut = 1'b1;
+  end
+
+  logic abort_push;
+
+  assign abort_push = abort_pending && !skid_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      remain        <= '0;
+      stopped       <= 1'b0;
+      abort_pending <= 1'b0;
+    end else begin
+      abort_pending <= (abort_pending && !abort_push) || (link_down && remain != '0);
+      if (link_down) begin
+        remain  <= '0;
+        stopped <= 1'b0;
+      end else if (s2_take) begin
+        remain  <= chain_bad ? '0 : remain_next;
+        stopped <= chain_bad;
+      end
+    end
+  end
+
+  assign desc_error = stopped;
+
+  // ==========================================================================
+  // Output register and skid
+  // ==========================================================================
+
+  logic       push_valid;
+  beat_info_t push_beat;
+  logic       out_valid;
+  beat_info_t out_beat;
+  beat_info_t skid_beat;
+  logic       out_fire;
+
+  assign push_valid = abort_push || parsed_valid;
+  assign push_beat  = abort_pending ? abort_beat : parsed;
+  assign out_fire   = out_valid && rx_tready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      if (out_fire) begin
+        skid_valid <= 1'b0;
+      end
+    end else if (push_valid) begin
+      if (out_valid && !rx_tready) begin
+        skid_valid <= 1'b1;
+      end else begin
+        out_valid <= 1'b1;
+      end
+    end else if (out_fire) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_valid) begin
+      if (out_fire) begin
+        out_beat <= skid_beat;
+      end
+    end else if (push_valid) begin
+      if (out_valid && !rx_tready) begin
+        skid_beat <= push_beat;
+      end else begin
+        out_beat <= push_beat;
+      end
+    end
+  end
+
+  assign rx_tvalid = out_valid;
+  assign rx_tdata  = out_beat.data;
+  assign rx_tkeep  = out_beat.keep;
+  assign rx_tsop   = out_beat.sop;
+  assign rx_tclass = out_beat.cls;
+  assign rx_tabort = out_beat.cut;
+
+  // ==========================================================================
+  // Delivered credits
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (rst) begin
+        rx_delivered[c] <= '0;
+      end else begin
+        rx_delivered[c] <= out_fire ? out_beat.credits[c] : '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+// ============================================================================
+// jj_credit_mgr_chk.sv : Credit bound and grant assertions
+// ============================================================================
+
+module jj_credit_mgr_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned CLASSES = 4
+) (
+    input logic                                clk,
+    input logic                                rst,
+    input logic                                link_down,
+    input logic [CLASSES-1:0][CREDIT_BITS-1:0] avail,
+    input logic [CLASSES-1:0][            8:0] consume,
+    input logic [CLASSES-1:0]                  heard,
+    input logic [CLASSES-1:0][  CREDIT_BITS:0] held,
+    input logic [CLASSES-1:0][CREDIT_BITS-1:0] adv_total,
+    input logic [CLASSES-1:0][            6:0] release_ok,
+    input logic [CLASSES-1:0][CREDIT_BITS-1:0] returned,
+    input logic                                overrun_error
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // An overrun by the peer is reported, and the bound is not checked until
+  // the transaction layer has drained below the total again
+  logic overrun_seen;
+  logic held_in_bound;
+
+  always_comb begin
+    held_in_bound = 1'b1;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (held[c] > 11'(adv_total[c])) begin
+        held_in_bound = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      overrun_seen <= 1'b0;
+    end else if (overrun_error) begin
+      overrun_seen <= 1'b1;
+    end else if (held_in_bound) begin
+      overrun_seen <= 1'b0;
+    end
+  end
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class
+    // Transmit credits
+    consume_covered :
+    assert property (disable iff (rst) 10'(consume[c]) <= avail[c]);
+
+    avail_bound :
+    assert property (disable iff (rst) avail[c] <= 10'(CREDITS_MAX));
+
+    no_credit_before_grant :
+    assert property (disable iff (rst) !heard[c] |-> avail[c] == '0);
+
+    // Receive credits
+    held_bound :
+    assert property (disable iff (rst || link_down || overrun_error || overrun_seen)
+        held[c] <= 11'(adv_total[c]));
+
+    returned_follows_release :
+    assert property (disable iff (rst || link_down) ##1 !$past(
+        link_down
+    ) |-> returned[c] == $past(
+        returned[c]
+    ) + 10'($past(
+        release_ok[c]
+    )));
+  end
+
+endmodule
+
+bind jj_credit_mgr jj_credit_mgr_chk #(
+    .CLASSES(CLASSES)
+) u_jj_credit_mgr_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .link_down    (link_down),
+    .avail        (credit.avail),
+    .consume      (credit.consume),
+    .heard        (heard),
+    .held         (held),
+    .adv_total    (adv_total),
+    .release_ok   (release_ok),
+    .returned     (returned),
+    .overrun_error(overrun_error)
+);
