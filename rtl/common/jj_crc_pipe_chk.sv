@@ -1,0 +1,57 @@
+// ============================================================================
+// jj_crc_pipe_chk.sv : Stage enable assertions for jj_crc_pipe
+// ============================================================================
+
+module jj_crc_pipe_chk
+  import jj_pkg::*;
+(
+    input logic       clk,
+    input logic       rst,
+    input logic       in_valid,
+    input logic [2:0] stage_en,
+    input logic       out_valid,
+    input crc_t       out_crc
+);
+
+  // Set one cycle after reset, so $past never looks into reset
+  logic armed_q;
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Enables
+  enables_known :
+  assert property (!$isunknown({in_valid, stage_en, out_valid}));
+
+  no_enable_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> stage_en == '0);
+
+  first_stage_takes_input :
+  assert property (stage_en[0] == in_valid);
+
+  stages_follow :
+  assert property (armed_q |-> stage_en[2:1] == $past(stage_en[1:0]));
+
+  output_follows :
+  assert property (armed_q |-> out_valid == $past(stage_en[2]));
+
+  // Result
+  crc_known :
+  assert property (out_valid |-> !$isunknown(out_crc));
+
+endmodule
+
+bind jj_crc_pipe jj_crc_pipe_chk u_jj_crc_pipe_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .in_valid (in_valid),
+    .stage_en (stage_en),
+    .out_valid(out_valid),
+    .out_crc  (out_crc)
+);

@@ -1,0 +1,90 @@
+// ============================================================================
+// jj_fec_dec_chk.sv : Stage enable and event assertions for jj_fec_dec
+// ============================================================================
+
+module jj_fec_dec_chk
+  import jj_pkg::*;
+(
+    input logic       clk,
+    input logic       rst,
+    input logic       rx_valid,
+    input logic       dec_valid,
+    input logic       dec_null,
+    input hdr_t       dec_hdr,
+    input logic [1:0] corrected,
+    input logic       uncorrectable,
+    input logic [1:0] stage_en,
+    input logic [1:0] corrected_event,
+    input logic       uncorrectable_event
+);
+
+  localparam int unsigned PIPE_CYCLES = 2;
+
+  logic [1:0] settled_q;
+  logic [1:0] arrived_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settled_q <= '0;
+      arrived_q <= '0;
+    end else begin
+      settled_q <= (settled_q == 2'(PIPE_CYCLES)) ? settled_q : settled_q + 2'd1;
+      arrived_q <= {arrived_q[0], rx_valid};
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Enables
+  controls_known :
+  assert property (!$isunknown(
+      {rx_valid, dec_valid, dec_null, corrected, uncorrectable, stage_en}
+  ));
+
+  no_enable_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> stage_en == '0);
+
+  syndrome_stage_on_input :
+  assert property (stage_en[0] |-> rx_valid);
+
+  correct_stage_follows :
+  assert property (settled_q != '0 |-> stage_en[1] == $past(stage_en[0]));
+
+  // Order and latency, nulls included
+  fixed_latency :
+  assert property (settled_q == 2'(PIPE_CYCLES) |-> dec_valid == arrived_q[1]);
+
+  bypass_matches_enable :
+  assert property (settled_q == 2'(PIPE_CYCLES) |-> (dec_valid && !dec_null) == $past(stage_en[1]));
+
+  // Events
+  null_without_events :
+  assert property (dec_null |-> dec_valid && corrected == '0 && !uncorrectable);
+
+  events_with_flit :
+  assert property ((corrected != '0 || uncorrectable) |-> dec_valid);
+
+  events_match :
+  assert property (corrected_event == corrected && uncorrectable_event == uncorrectable);
+
+  header_known :
+  assert property (dec_valid |-> !$isunknown(dec_hdr));
+
+endmodule
+
+bind jj_fec_dec jj_fec_dec_chk u_jj_fec_dec_chk (
+    .clk                (clk),
+    .rst                (rst),
+    .rx_valid           (rx.valid),
+    .dec_valid          (dec.valid),
+    .dec_null           (dec.null_flit),
+    .dec_hdr            (dec.flit[HDR_BITS-1:0]),
+    .corrected          (dec.corrected),
+    .uncorrectable      (dec.uncorrectable),
+    .stage_en           (stage_en),
+    .corrected_event    (corrected_event),
+    .uncorrectable_event(uncorrectable_event)
+);

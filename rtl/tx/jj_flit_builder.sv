@@ -1,0 +1,128 @@
+// ============================================================================
+// jj_flit_builder.sv : Source select, CRC and RS encode
+// ============================================================================
+
+module jj_flit_builder
+  import jj_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    jj_payload_if.dst    payload,
+    jj_replay_if.builder replay,
+    jj_enc_flit_if.src   enc,
+
+    // Engine stage enables
+    output logic [2:0] crc_stage_en,
+    output logic       rs_en
+);
+
+  localparam int unsigned CREDIT_COUNT_BITS = $clog2(LANE_FIFO_DEPTH + 1);
+
+  typedef logic [CREDIT_COUNT_BITS-1:0] fifo_credit_t;
+
+  fifo_credit_t                     credit_q;
+  logic                             credit_ok;
+  logic                             issue;
+
+  logic                             select_valid_q;
+  logic                             select_replay_q;
+  logic         [CRC_SPAN_BITS-1:0] select_span_q;
+  hdr_t                             select_hdr;
+
+  logic                             crc_valid;
+  logic         [CRC_SPAN_BITS-1:0] crc_span;
+  logic                             crc_replay;
+  crc_t                             crc;
+  logic                             enc_replay_q;
+
+  // ==========================================================================
+  // Lane FIFO credits
+  // ==========================================================================
+  // A flit spends its credit when it is taken, so once taken it never waits
+  // inside the pipeline.
+
+  assign credit_ok = credit_q != '0;
+  assign issue     = replay.new_take || replay.rep_take;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      credit_q <= fifo_credit_t'(LANE_FIFO_DEPTH);
+    end else begin
+      credit_q <= credit_q - fifo_credit_t'(issue) + fifo_credit_t'(enc.pop);
+    end
+  end
+
+  // ==========================================================================
+  // Source select
+  // ==========================================================================
+
+  assign replay.rep_take    = !rst && replay.rep_valid && credit_ok;
+  assign payload.ready      = !rst && replay.new_ok && !replay.rep_valid && credit_ok;
+  assign replay.new_take    = payload.valid && payload.ready;
+  assign replay.new_payload = payload.payload;
+
+  always_comb begin
+    select_hdr.data = 1'b1;
+    select_hdr.seq  = replay.rep_take ? replay.rep_seq : replay.new_seq;
+    select_hdr.ack  = '0;
+    select_hdr.msg  = MSG_NOP;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      select_replay_q <= replay.rep_take;
+      select_span_q   <= {(replay.rep_take ? replay.rep_payload : payload.payload), select_hdr};
+    end
+  end
+
+  // ==========================================================================
+  // CRC, three stages
+  // ==========================================================================
+
+  jj_crc_pipe #(
+      .SIDE_BITS(1)
+  ) u_crc_pipe (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (select_valid_q),
+      .in_span  (select_span_q),
+      .in_side  (select_replay_q),
+      .stage_en (crc_stage_en),
+      .out_valid(crc_valid),
+      .out_span (crc_span),
+      .out_side (crc_replay),
+      .out_crc  (crc)
+  );
+
+  // ==========================================================================
+  // RS parity
+  // ==========================================================================
+
+  jj_rs_enc u_rs_enc (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (crc_valid),
+      .in_span  ({crc, crc_span}),
+      .en       (rs_en),
+      .out_valid(enc.valid),
+      .out_flit (enc.flit)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rs_en) begin
+      enc_replay_q <= crc_replay;
+    end
+  end
+
+  assign enc.replay = enc_replay_q;
+
+endmodule

@@ -1,0 +1,192 @@
+// ============================================================================
+// jj_msg_sched_chk.sv : Handshake, rotation and countdown assertions for jj_msg_sched
+// ============================================================================
+
+module jj_msg_sched_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned CLASSES    = 4,
+    parameter int unsigned COUNT_BITS = 5
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  credit_burst,
+    input logic                  take,
+    input seq_t                  stamp_ack,
+    input msg_t                  stamp_msg,
+    input logic                  req_valid,
+    input logic                  req_go_back,
+    input seq_t                  req_seq,
+    input logic                  req_ready,
+    input logic                  ctl_valid,
+    input logic [           3:0] ctl_type,
+    input logic [           4:0] ctl_arg,
+    input logic                  ctl_ready,
+    input logic [   CLASSES-1:0] credit_sent,
+    input logic [COUNT_BITS-1:0] count
+);
+
+  localparam int unsigned ROTATION = 16;
+  localparam int unsigned GAP_BITS = 5;
+  localparam int unsigned BURST_BITS = 3;
+
+  logic                                 armed_q;
+  logic                                 counted_take;
+  logic [MAX_CLASSES-1:0]               stamped;
+  logic [    CLASSES-1:0][GAP_BITS-1:0] gap_q;
+  logic [ BURST_BITS-1:0]               burst_left_q;
+  logic [MAX_CLASSES-1:0]               burst_seen_q;
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  // ==========================================================================
+  // Stamped credit history
+  // ==========================================================================
+  // Gaps count headers outside a countdown since each class was last
+  // stamped, taken from the stamped MSG alone.
+
+  assign counted_take = take && count == '0;
+
+  always_comb begin
+    stamped = '0;
+    if (take && msg_is_credit(stamp_msg)) begin
+      stamped[msg_credit_class(stamp_msg)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gap_q        <= '0;
+      burst_left_q <= '0;
+      burst_seen_q <= '0;
+    end else begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        if (counted_take && stamped[cls]) begin
+          gap_q[cls] <= '0;
+        end else if (counted_take && gap_q[cls] != '1) begin
+          gap_q[cls] <= gap_q[cls] + GAP_BITS'(1);
+        end
+      end
+      if (credit_burst) begin
+        burst_left_q <= BURST_BITS'(CLASSES);
+        burst_seen_q <= '0;
+      end else if (take && burst_left_q != '0) begin
+        burst_left_q <= burst_left_q - BURST_BITS'(1);
+        burst_seen_q <= burst_seen_q | stamped;
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  no_transfer_in_reset :
+  assert property (rst |-> !req_ready && !ctl_ready && credit_sent == '0);
+
+  stamp_known :
+  assert property (disable iff (rst) !$isunknown({stamp_ack, stamp_msg, req_ready, ctl_ready}));
+
+  retry_ready_with_valid :
+  assert property (disable iff (rst) req_ready |-> req_valid);
+
+  control_ready_with_valid :
+  assert property (disable iff (rst) ctl_ready |-> ctl_valid);
+
+  retry_request_held :
+  assert property (disable iff (rst) armed_q && $past(
+      req_valid && !req_ready
+  ) |-> req_valid && $stable(
+      {req_go_back, req_seq}
+  ));
+
+  control_request_held :
+  assert property (disable iff (rst) armed_q && $past(
+      ctl_valid && !ctl_ready
+  ) |-> ctl_valid && $stable(
+      {ctl_type, ctl_arg}
+  ));
+
+  credit_sent_on_take :
+  assert property (disable iff (rst) credit_sent != '0 |-> take && $onehot(credit_sent));
+
+  // ==========================================================================
+  // Credit rotation and burst
+  // ==========================================================================
+
+  credit_class_valid :
+  assert property (disable iff (rst) take && msg_is_credit(
+      stamp_msg
+  ) |-> 3'(msg_credit_class(
+      stamp_msg
+  )) < 3'(CLASSES));
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_rotation
+    rotation_bound :
+    assert property (disable iff (rst) counted_take && gap_q[cls] == GAP_BITS'(ROTATION - 1) |->
+        stamped[cls]);
+  end
+
+  burst_every_class :
+  assert property (disable iff (rst) counted_take && burst_left_q != '0 |-> msg_is_credit(
+      stamp_msg
+  ) && (stamped & burst_seen_q) == '0);
+
+  // ==========================================================================
+  // Width switch countdown
+  // ==========================================================================
+  // Every countdown header holds the current count, or the one RETRY that
+  // may replace it, and the count steps down on each take.
+
+  countdown_header :
+  assert property (disable iff (rst) count != '0 |-> stamp_msg == msg_control(
+      CTL_WIDTH_SWITCH, count
+  ) || msg_is_retry(
+      stamp_msg
+  ));
+
+  countdown_steps :
+  assert property (disable iff (rst) armed_q && $past(
+      count != '0 && take
+  ) |-> count == $past(
+      count
+  ) - COUNT_BITS'(1));
+
+  countdown_holds :
+  assert property (disable iff (rst) armed_q && $past(
+      count != '0 && !take
+  ) |-> count == $past(
+      count
+  ));
+
+  countdown_completes :
+  assert property (disable iff (rst) take && count == COUNT_BITS'(1) |-> ctl_ready);
+
+endmodule
+
+bind jj_msg_sched jj_msg_sched_chk #(
+    .CLASSES   (CLASSES),
+    .COUNT_BITS(COUNT_BITS)
+) u_jj_msg_sched_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .credit_burst(credit_burst),
+    .take        (stamp.take),
+    .stamp_ack   (stamp.ack),
+    .stamp_msg   (stamp.msg),
+    .req_valid   (rx_local.req_valid),
+    .req_go_back (rx_local.req_go_back),
+    .req_seq     (rx_local.req_seq),
+    .req_ready   (rx_local.req_ready),
+    .ctl_valid   (ctl.req_valid),
+    .ctl_type    (ctl.req_type),
+    .ctl_arg     (ctl.req_arg),
+    .ctl_ready   (ctl.req_ready),
+    .credit_sent (credit.sent),
+    .count       (count_q)
+);

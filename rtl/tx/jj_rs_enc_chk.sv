@@ -1,0 +1,50 @@
+// ============================================================================
+// jj_rs_enc_chk.sv : Enable assertions for jj_rs_enc
+// ============================================================================
+
+module jj_rs_enc_chk
+  import jj_pkg::*;
+(
+    input logic  clk,
+    input logic  rst,
+    input logic  in_valid,
+    input logic  en,
+    input logic  out_valid,
+    input flit_t out_flit
+);
+
+  // Set one cycle after reset, so $past never looks into reset
+  logic armed_q;
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst); enable_known :
+  assert property (!$isunknown({in_valid, en, out_valid}));
+
+  enable_on_input :
+  assert property (en == in_valid);
+
+  no_enable_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !en);
+
+  output_follows :
+  assert property (armed_q |-> out_valid == $past(en));
+
+  flit_known :
+  assert property (out_valid |-> !$isunknown(out_flit));
+
+endmodule
+
+bind jj_rs_enc jj_rs_enc_chk u_jj_rs_enc_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .in_valid (in_valid),
+    .en       (en),
+    .out_valid(out_valid),
+    .out_flit (out_flit)
+);
