@@ -1,0 +1,194 @@
+// ============================================================================
+// jj_retry_ctrl_chk.sv : Replay window and retransmit assertions
+// ============================================================================
+
+module jj_retry_ctrl_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned BANKS       = 4,
+    parameter int unsigned BANK_BITS   = 2,
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned QUEUE_BITS  = 3
+) (
+    input logic clk,
+    input logic rst,
+    input logic link_down,
+
+    input logic peer_valid_q,
+    input seq_t peer_next_q,
+    input seq_t next_seq,
+    input seq_t oldest_seq,
+    input seq_t in_flight,
+    input seq_t window_size,
+
+    input logic new_ok,
+    input logic new_take,
+    input logic rep_valid,
+    input seq_t rep_seq,
+    input logic rep_take,
+
+    input logic                 read_issue,
+    input seq_t                 read_seq,
+    input logic                 write_issue,
+    input logic [BANK_BITS-1:0] read_bank,
+    input logic [BANK_BITS-1:0] write_bank,
+    input logic [    BANKS-1:0] bank_en,
+    input logic [    BANKS-1:0] bank_sleep,
+    input logic [    BANKS-1:0] bank_ready,
+
+    input logic                  walk_active,
+    input seq_t                  walk_seq,
+    input seq_t                  walk_end,
+    input seq_t                  queue_seq  [QUEUE_DEPTH],
+    input logic [QUEUE_BITS-1:0] queue_head,
+    input logic [  QUEUE_BITS:0] queue_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Queue contents
+  // ==========================================================================
+
+  logic queue_unique;
+
+  always_comb begin
+    queue_unique = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = i + 1; j < QUEUE_DEPTH; j++) begin
+        if (32'(QUEUE_BITS'(i - 32'(queue_head))) < 32'(queue_count) &&
+            32'(QUEUE_BITS'(j - 32'(queue_head))) < 32'(queue_count) &&
+            queue_seq[i] == queue_seq[j]) begin
+          queue_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Freeing
+  // ==========================================================================
+
+  // U moves only to one above an accepted cumulative ACK, never past N
+  freed_by_ack :
+  assert property (disable iff (rst) oldest_seq != $past(
+      oldest_seq
+  ) |-> $past(
+      rst || link_down
+  ) || ($past(
+      peer_valid_q
+  ) && oldest_seq == $past(
+      peer_next_q
+  ) && seq_diff(
+      oldest_seq, $past(oldest_seq)
+  ) <= seq_diff(
+      $past(next_seq), $past(oldest_seq)
+  )));
+
+  window_bound :
+  assert property (disable iff (rst) 32'(in_flight) <= DEPTH);
+
+  new_within_window :
+  assert property (disable iff (rst) write_issue |-> in_flight < window_size);
+
+  // ==========================================================================
+  // Builder handshakes
+  // ==========================================================================
+
+  new_take_allowed :
+  assert property (disable iff (rst) new_take |-> new_ok);
+
+  rep_take_allowed :
+  assert property (disable iff (rst) rep_take |-> rep_valid);
+
+  replay_before_new :
+  assert property (disable iff (rst) new_ok |-> !rep_valid);
+
+  rep_held :
+  assert property (disable iff (rst)
+      rep_valid && !rep_take |=> rst || link_down || (rep_valid && $stable(
+      rep_seq
+  )));
+
+  // ==========================================================================
+  // Replay reads
+  // ==========================================================================
+
+  read_live :
+  assert property (disable iff (rst) read_issue |-> seq_diff(read_seq, oldest_seq) < in_flight);
+
+  walk_bounds :
+  assert property (disable iff (rst) walk_active |-> seq_diff(
+      walk_seq, oldest_seq
+  ) < seq_diff(
+      walk_end, oldest_seq
+  ) && seq_diff(
+      walk_end, oldest_seq
+  ) <= in_flight);
+
+  bank_collision_free :
+  assert property (disable iff (rst) write_issue && read_issue |-> write_bank != read_bank);
+
+  access_awake :
+  assert property (disable iff (rst) (bank_en & ~bank_ready) == '0);
+
+  access_not_asleep :
+  assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
+
+  // ==========================================================================
+  // Selective queue
+  // ==========================================================================
+
+  queue_bound :
+  assert property (disable iff (rst) 32'(queue_count) <= QUEUE_DEPTH);
+
+  queue_merged :
+  assert property (disable iff (rst) queue_unique);
+
+  // ==========================================================================
+  // Known outputs
+  // ==========================================================================
+
+  outputs_known :
+  assert property (disable iff (rst) !$isunknown({new_ok, rep_valid, bank_en, bank_sleep}));
+
+endmodule
+
+bind jj_retry_ctrl jj_retry_ctrl_chk #(
+    .DEPTH      (DEPTH),
+    .BANKS      (BANKS),
+    .BANK_BITS  (BANK_BITS),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .QUEUE_BITS (QUEUE_BITS)
+) u_jj_retry_ctrl_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .link_down   (link_down),
+    .peer_valid_q(peer_valid_q),
+    .peer_next_q (peer_next_q),
+    .next_seq    (next_seq),
+    .oldest_seq  (oldest_seq),
+    .in_flight   (in_flight),
+    .window_size (window_size),
+    .new_ok      (new_ok),
+    .new_take    (new_take),
+    .rep_valid   (rep_valid),
+    .rep_seq     (rep_seq),
+    .rep_take    (rep_take),
+    .read_issue  (read_issue),
+    .read_seq    (read_seq),
+    .write_issue (write_issue),
+    .read_bank   (read_bank),
+    .write_bank  (write_bank),
+    .bank_en     (bank_en),
+    .bank_sleep  (bank_sleep),
+    .bank_ready  (bank_ready),
+    .walk_active (walk_active),
+    .walk_seq    (walk_seq),
+    .walk_end    (walk_end),
+    .queue_seq   (queue_seq),
+    .queue_head  (queue_head),
+    .queue_count (queue_count)
+);
