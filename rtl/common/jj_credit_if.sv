@@ -9,7 +9,7 @@ interface jj_credit_if #(
 
   // Credits available to send, and credits taken by packets placed this cycle
   logic [CLASSES-1:0][CREDIT_BITS-1:0] avail;
-  logic [CLASSES-1:0][8:0]             consume;
+  logic [CLASSES-1:0][            8:0] consume;
 
   modport gate(input avail, output consume);
   modport mgr(output avail, input consume);

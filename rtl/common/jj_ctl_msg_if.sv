@@ -6,10 +6,10 @@ interface jj_ctl_msg_if;
   import jj_pkg::*;
 
   // Request held until req_ready, when the message is stamped
-  logic                    req_valid;
-  ctl_type_e               req_type;
-  logic [CTL_ARG_BITS-1:0] req_arg;
-  logic                    req_ready;
+  logic                         req_valid;
+  ctl_type_e                    req_type;
+  logic      [CTL_ARG_BITS-1:0] req_arg;
+  logic                         req_ready;
 
   modport pm(output req_valid, output req_type, output req_arg, input req_ready);
   modport sched(input req_valid, input req_type, input req_arg, output req_ready);

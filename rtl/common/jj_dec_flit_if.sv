@@ -5,28 +5,16 @@
 interface jj_dec_flit_if;
   import jj_pkg::flit_t;
 
-  logic       valid;
-  flit_t      flit;
+  logic        valid;
+  flit_t       flit;
 
   // Clean null flit, large engines bypassed
-  logic       null_flit;
+  logic        null_flit;
 
   // Codeword events of this flit
-  logic [1:0] corrected;
-  logic       uncorrectable;
+  logic  [1:0] corrected;
+  logic        uncorrectable;
 
-  modport src(
-      output valid,
-      output flit,
-      output null_flit,
-      output corrected,
-      output uncorrectable
-  );
-  modport dst(
-      input valid,
-      input flit,
-      input null_flit,
-      input corrected,
-      input uncorrectable
-  );
+  modport src(output valid, output flit, output null_flit, output corrected, output uncorrectable);
+  modport dst(input valid, input flit, input null_flit, input corrected, input uncorrectable);
 endinterface

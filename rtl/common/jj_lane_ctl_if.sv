@@ -6,19 +6,19 @@ interface jj_lane_ctl_if;
   import jj_pkg::*;
 
   // Transmit: width, lanes sending training, training word fields
-  width_e                tx_width;
-  logic [MAX_LANES-1:0]  tx_train;
-  logic                  tx_live;
-  depth_code_e           tx_depth;
-  logic                  tx_flits;
+  width_e                            tx_width;
+  logic        [      MAX_LANES-1:0] tx_train;
+  logic                              tx_live;
+  depth_code_e                       tx_depth;
+  logic                              tx_flits;
 
   // Receive: width, lane alignment, last training word fields seen
-  width_e                rx_width;
-  logic [MAX_LANES-1:0]  rx_aligned;
-  logic                  rx_ts_valid;
-  logic [WIDTH_CODE_BITS-1:0] rx_ts_width;
-  depth_code_e           rx_ts_depth;
-  logic                  rx_ts_live;
+  width_e                            rx_width;
+  logic        [      MAX_LANES-1:0] rx_aligned;
+  logic                              rx_ts_valid;
+  logic        [WIDTH_CODE_BITS-1:0] rx_ts_width;
+  depth_code_e                       rx_ts_depth;
+  logic                              rx_ts_live;
 
   modport pm(
       output tx_width,

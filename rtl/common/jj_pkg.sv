@@ -15,26 +15,26 @@ package jj_pkg;
   // Byte i of a flit is bits [8*i+7:8*i] of a flit vector, byte 0 sent first.
   // Multi-byte fields are little-endian in the vector (header at bits 31:0).
 
-  localparam int unsigned FLIT_BYTES     = 256;
-  localparam int unsigned FLIT_BITS      = 2048;
-  localparam int unsigned SLOT_BYTES     = 16;
-  localparam int unsigned SLOT_BITS      = 128;
-  localparam int unsigned FLIT_SLOTS     = 15;
-  localparam int unsigned BEAT_SLOTS     = 16;
-  localparam int unsigned PAYLOAD_BITS   = FLIT_SLOTS * SLOT_BITS;
-  localparam int unsigned BEAT_BITS      = BEAT_SLOTS * SLOT_BITS;
+  localparam int unsigned FLIT_BYTES = 256;
+  localparam int unsigned FLIT_BITS = 2048;
+  localparam int unsigned SLOT_BYTES = 16;
+  localparam int unsigned SLOT_BITS = 128;
+  localparam int unsigned FLIT_SLOTS = 15;
+  localparam int unsigned BEAT_SLOTS = 16;
+  localparam int unsigned PAYLOAD_BITS = FLIT_SLOTS * SLOT_BITS;
+  localparam int unsigned BEAT_BITS = BEAT_SLOTS * SLOT_BITS;
 
-  localparam int unsigned HDR_BITS       = 32;
-  localparam int unsigned CRC_BITS       = 64;
-  localparam int unsigned PAR_BITS       = 32;
+  localparam int unsigned HDR_BITS = 32;
+  localparam int unsigned CRC_BITS = 64;
+  localparam int unsigned PAR_BITS = 32;
 
-  localparam int unsigned HDR_LSB        = 0;
-  localparam int unsigned PAYLOAD_LSB    = 32;
-  localparam int unsigned CRC_LSB        = 1952;
-  localparam int unsigned PAR_LSB        = 2016;
+  localparam int unsigned HDR_LSB = 0;
+  localparam int unsigned PAYLOAD_LSB = 32;
+  localparam int unsigned CRC_LSB = 1952;
+  localparam int unsigned PAR_LSB = 2016;
 
-  localparam int unsigned CRC_SPAN_BITS  = 1952;
-  localparam int unsigned RS_SPAN_BITS   = 2016;
+  localparam int unsigned CRC_SPAN_BITS = 1952;
+  localparam int unsigned RS_SPAN_BITS = 2016;
 
   typedef logic [FLIT_BITS-1:0] flit_t;
   typedef logic [PAYLOAD_BITS-1:0] payload_t;
@@ -47,14 +47,14 @@ package jj_pkg;
   // Sequence numbers and buffers
   // ==========================================================================
 
-  localparam int unsigned SEQ_BITS       = 10;
-  localparam int unsigned SEQ_SPACE      = 1 << SEQ_BITS;
-  localparam int unsigned BANK_ROWS      = 64;
-  localparam int unsigned DEPTH_MIN      = 64;
-  localparam int unsigned DEPTH_MAX      = 256;
-  localparam int unsigned MAX_HOLES      = 4;
-  localparam int unsigned MAX_CLASSES    = 4;
-  localparam int unsigned MAX_LANES      = 16;
+  localparam int unsigned SEQ_BITS = 10;
+  localparam int unsigned SEQ_SPACE = 1 << SEQ_BITS;
+  localparam int unsigned BANK_ROWS = 64;
+  localparam int unsigned DEPTH_MIN = 64;
+  localparam int unsigned DEPTH_MAX = 256;
+  localparam int unsigned MAX_HOLES = 4;
+  localparam int unsigned MAX_CLASSES = 4;
+  localparam int unsigned MAX_LANES = 16;
 
   typedef logic [SEQ_BITS-1:0] seq_t;
 
@@ -72,12 +72,12 @@ package jj_pkg;
   // Link header
   // ==========================================================================
 
-  localparam int unsigned HDR_DATA_BIT   = 31;
-  localparam int unsigned HDR_SEQ_LSB    = 21;
-  localparam int unsigned HDR_ACK_LSB    = 11;
-  localparam int unsigned HDR_MSG_LSB    = 0;
-  localparam int unsigned MSG_BITS       = 11;
-  localparam int unsigned STAMP_BITS     = SEQ_BITS + MSG_BITS;
+  localparam int unsigned HDR_DATA_BIT = 31;
+  localparam int unsigned HDR_SEQ_LSB = 21;
+  localparam int unsigned HDR_ACK_LSB = 11;
+  localparam int unsigned HDR_MSG_LSB = 0;
+  localparam int unsigned MSG_BITS = 11;
+  localparam int unsigned STAMP_BITS = SEQ_BITS + MSG_BITS;
 
   typedef logic [MSG_BITS-1:0] msg_t;
 
@@ -97,8 +97,8 @@ package jj_pkg;
 
   localparam int unsigned CREDIT_VALUE_BITS = 8;
   localparam int unsigned RETRY_OFFSET_BITS = 8;
-  localparam int unsigned CTL_TYPE_BITS     = 4;
-  localparam int unsigned CTL_ARG_BITS      = 5;
+  localparam int unsigned CTL_TYPE_BITS = 4;
+  localparam int unsigned CTL_ARG_BITS = 5;
 
   typedef enum logic [CTL_TYPE_BITS-1:0] {
     CTL_NOP          = 4'd0,
@@ -181,9 +181,9 @@ package jj_pkg;
   // Bits 7:0 slots minus one (3 to 255), bits 9:8 class, bits 15:10 zero.
   // All zeros is the pad code: the rest of the flit is empty.
 
-  localparam int unsigned DESC_BITS        = 16;
-  localparam int unsigned PKT_SLOTS_MIN    = 4;
-  localparam int unsigned PKT_SLOTS_MAX    = 256;
+  localparam int unsigned DESC_BITS = 16;
+  localparam int unsigned PKT_SLOTS_MIN = 4;
+  localparam int unsigned PKT_SLOTS_MAX = 256;
   localparam logic [DESC_BITS-1:0] DESC_PAD = '0;
 
   typedef struct packed {
@@ -197,8 +197,7 @@ package jj_pkg;
   endfunction
 
   function automatic logic desc_is_valid(input desc_t desc, input int unsigned classes);
-    return desc.reserved == '0 && desc.len_m1 >= 8'(PKT_SLOTS_MIN - 1) &&
-        32'(desc.cls) < classes;
+    return desc.reserved == '0 && desc.len_m1 >= 8'(PKT_SLOTS_MIN - 1) && 32'(desc.cls) < classes;
   endfunction
 
   // ==========================================================================
@@ -208,11 +207,11 @@ package jj_pkg;
   // return divided by four, modulo 256.
 
   localparam int unsigned SLOTS_PER_CREDIT = 4;
-  localparam int unsigned CREDIT_BITS      = 10;
-  localparam int unsigned CREDITS_MIN      = 67;
-  localparam int unsigned CREDITS_MAX      = 1020;
-  localparam int unsigned PKT_CREDITS_MAX  = PKT_SLOTS_MAX / SLOTS_PER_CREDIT;
-  localparam int unsigned CREDIT_ROTATION  = 16;
+  localparam int unsigned CREDIT_BITS = 10;
+  localparam int unsigned CREDITS_MIN = 67;
+  localparam int unsigned CREDITS_MAX = 1020;
+  localparam int unsigned PKT_CREDITS_MAX = PKT_SLOTS_MAX / SLOTS_PER_CREDIT;
+  localparam int unsigned CREDIT_ROTATION = 16;
 
   typedef logic [CREDIT_BITS-1:0] credit_t;
 
@@ -227,37 +226,36 @@ package jj_pkg;
   // A lane word is 128 bits, bit 0 sent first. Flit chunk k (bytes 16k to
   // 16k+15) goes to lane k mod W in word k div W.
 
-  localparam int unsigned WORD_BITS      = 128;
-  localparam int unsigned SKEW_MAX       = 8;
-  localparam int unsigned WCOUNT_BITS    = 5;
-  localparam int unsigned LANE_ID_BITS   = 5;
-  localparam logic [63:0] TS_SYNC        = 64'hb4e2_1d87_6a39_c5f0;
+  localparam int unsigned WORD_BITS = 128;
+  localparam int unsigned SKEW_MAX = 8;
+  localparam int unsigned WCOUNT_BITS = 5;
+  localparam int unsigned LANE_ID_BITS = 5;
+  localparam logic [63:0] TS_SYNC = 64'hb4e2_1d87_6a39_c5f0;
 
   // Training words come in sequences that start where the wire-word count is
   // a multiple of TS_SEQ_WORDS. The last word of each carries the reseed
   // marker, and a lane enters or leaves training only at that boundary.
-  localparam int unsigned TS_SEQ_WORDS   = 8;
+  localparam int unsigned TS_SEQ_WORDS = 8;
 
   typedef logic [WORD_BITS-1:0] word_t;
 
   // Fields of a training word. Bits 127:96 are the complement of 95:64.
   typedef struct packed {
-    logic [31:0]              check;
-    logic [14:0]              reserved;
-    logic                     live;
-    logic                     reseed;
-    depth_code_e              depth;
+    logic [31:0]                check;
+    logic [14:0]                reserved;
+    logic                       live;
+    logic                       reseed;
+    depth_code_e                depth;
     logic [WIDTH_CODE_BITS-1:0] width;
-    logic [WCOUNT_BITS-1:0]   wcount;
-    logic [LANE_ID_BITS-1:0]  lane;
-    logic [63:0]              sync;
+    logic [WCOUNT_BITS-1:0]     wcount;
+    logic [LANE_ID_BITS-1:0]    lane;
+    logic [63:0]                sync;
   } ts_word_t;
 
-  function automatic word_t ts_build(input logic [LANE_ID_BITS-1:0] lane,
-                                     input logic [WCOUNT_BITS-1:0] wcount,
-                                     input logic [WIDTH_CODE_BITS-1:0] width,
-                                     input depth_code_e depth, input logic reseed,
-                                     input logic live);
+  function automatic word_t ts_build(
+      input logic [LANE_ID_BITS-1:0] lane, input logic [WCOUNT_BITS-1:0] wcount,
+      input logic [WIDTH_CODE_BITS-1:0] width, input depth_code_e depth, input logic reseed,
+      input logic live);
     ts_word_t ts;
     ts.sync     = TS_SYNC;
     ts.lane     = lane;
@@ -335,7 +333,7 @@ package jj_pkg;
   // (x^0). Syndrome bits: [16k+7:16k] is S0 and [16k+15:16k+8] is S1.
 
   localparam int unsigned RS_SYMBOLS = 128;
-  localparam int unsigned SYN_BITS   = 32;
+  localparam int unsigned SYN_BITS = 32;
 
   typedef logic [SYN_BITS-1:0] syn_t;
 
@@ -405,10 +403,10 @@ package jj_pkg;
 
   function automatic flit_t null_flit(input hdr_t hdr);
     flit_t flit;
-    flit                          = '0;
-    flit[HDR_LSB+:HDR_BITS]       = hdr;
-    flit[CRC_LSB+:CRC_BITS]       = NULL_CRC_BASE ^ hdr_crc_delta(hdr);
-    flit[PAR_LSB+:PAR_BITS]       = NULL_PAR_BASE ^ hdr_par_delta(hdr);
+    flit                    = '0;
+    flit[HDR_LSB+:HDR_BITS] = hdr;
+    flit[CRC_LSB+:CRC_BITS] = NULL_CRC_BASE ^ hdr_crc_delta(hdr);
+    flit[PAR_LSB+:PAR_BITS] = NULL_PAR_BASE ^ hdr_par_delta(hdr);
     return flit;
   endfunction
 
