@@ -1,0 +1,380 @@
+// ============================================================================
+// jj_reorder_buf.sv : Reorder store, in-order release and ACK
+// ============================================================================
+
+module jj_reorder_buf
+  import jj_pkg::*;
+#(
+    parameter  int unsigned DEPTH      = 256,
+    localparam int unsigned HALF_ROWS  = DEPTH / 2,
+    localparam int unsigned BANK_WORDS = (HALF_ROWS < BANK_ROWS) ? HALF_ROWS : BANK_ROWS,
+    localparam int unsigned HALF_BANKS = HALF_ROWS / BANK_WORDS,
+    localparam int unsigned BANKS      = 2 * HALF_BANKS
+) (
+    input logic clk,
+    input logic rst,
+    input logic link_down,
+
+    jj_rob_if.rob     store,
+    jj_local_if.rob   status,
+    jj_payload_if.src stream,
+
+    // Bank access enables and sleep
+    output logic [BANKS-1:0] bank_en,
+    output logic [BANKS-1:0] bank_sleep
+);
+
+  localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned ADDR_BITS = $clog2(BANK_WORDS);
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_BITS = $clog2(QUEUE_DEPTH);
+  localparam int unsigned HALVES = 2;
+
+  typedef logic [INDEX_BITS-1:0] index_t;
+  typedef logic [ADDR_BITS-1:0] addr_t;
+  typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [QUEUE_BITS:0] fill_t;
+
+  // Sequence bit 0 picks the half, the row bits above it the bank and word
+  function automatic bank_t bank_of(input index_t index);
+    return bank_t'(((32'(index) >> 1) >> ADDR_BITS) * HALVES + 32'(index[0]));
+  endfunction
+
+  function automatic addr_t addr_of(input index_t index);
+    return addr_t'(index >> 1);
+  endfunction
+
+  logic clear;
+
+  assign clear = rst || link_down;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  // Flits from release_seq up to read_seq are in the output queue or on
+  // their way back from a bank. Flits at and above read_seq are marked in
+  // present, in a bank or in the skid of their half.
+
+  seq_t                      release_seq;
+  seq_t                      read_seq;
+  logic     [     DEPTH-1:0] present;
+
+  logic     [    HALVES-1:0] skid_valid;
+  index_t                    skid_index   [     HALVES];
+  payload_t                  skid_payload [     HALVES];
+
+  payload_t                  queue        [QUEUE_DEPTH];
+  logic     [QUEUE_BITS-1:0] queue_head;
+  fill_t                     queue_count;
+
+  logic     [           1:0] return_count;
+  logic                      return_first;
+  bank_t                     return_bank  [     HALVES];
+
+  logic     [     BANKS-1:0] sleep_prev;
+
+  // ==========================================================================
+  // Arrival
+  // ==========================================================================
+  // The checker sends only new flits and hole fills inside the window, so a
+  // dropped write here means a fault upstream. A write beyond DEPTH is
+  // reported as overflow, which the checker turns into a go-back.
+
+  seq_t                      offset;
+  seq_t                      queued;
+  logic                      behind;
+  logic                      beyond;
+  logic                      held;
+  logic                      accept;
+  logic                      direct;
+  logic                      keep;
+  logic                      bypass;
+  logic                      pop;
+  logic                      queue_pop;
+  fill_t                     occupied;
+  index_t                    write_index;
+
+  assign write_index    = index_t'(store.wr_seq);
+  assign offset         = store.wr_seq - release_seq;
+  assign queued         = read_seq - release_seq;
+  assign behind         = offset[SEQ_BITS-1];
+  assign beyond         = !behind && offset >= seq_t'(DEPTH);
+  assign held           = offset < queued || present[write_index];
+  assign accept         = store.wr_valid && !clear && !behind && !beyond && !held;
+  assign occupied       = queue_count + fill_t'(return_count);
+
+  // The next flit to read goes straight to the output queue when it has room
+  assign direct         = accept && store.wr_seq == read_seq && occupied < fill_t'(QUEUE_DEPTH);
+  assign keep           = accept && !direct;
+  assign bypass         = direct && occupied == '0;
+
+  // ==========================================================================
+  // Output stream
+  // ==========================================================================
+
+  assign stream.valid   = !clear && (queue_count != '0 || bypass);
+  assign stream.payload = (queue_count != '0) ? queue[queue_head] : store.wr_payload;
+  assign pop            = stream.valid && stream.ready;
+  assign queue_pop      = pop && queue_count != '0;
+
+  assign status.ack     = release_seq - 1'b1;
+  assign store.rel_seq  = release_seq;
+
+  // ==========================================================================
+  // Bank sleep
+  // ==========================================================================
+  // A bank is awake while it holds a flit or is the target of an arrival. It
+  // is accessed only when it was awake in the previous cycle too, so a bank
+  // that wakes for an arrival takes the flit through the skid.
+
+  logic [BANKS-1:0] live;
+
+  always_comb begin
+    live = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      live[bank_of(index_t'(i))] = live[bank_of(index_t'(i))] | present[i];
+    end
+    if (keep) begin
+      live[bank_of(write_index)] = 1'b1;
+    end
+  end
+
+  assign bank_sleep = ~live;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      sleep_prev <= '1;
+    end else begin
+      sleep_prev <= bank_sleep;
+    end
+  end
+
+  // ==========================================================================
+  // Release reads
+  // ==========================================================================
+  // One read takes the next flit and, from the other half, the one after it.
+  // A half whose skid holds a flit is not read, so the skid drains first.
+
+  index_t              read_index;
+  index_t              second_index;
+  logic                first_half;
+  logic                first_awake;
+  logic                second_awake;
+  fill_t               room;
+  logic                read_first;
+  logic                read_second;
+  logic   [HALVES-1:0] read_half;
+
+  assign read_index = index_t'(read_seq);
+  assign second_index = read_index + 1'b1;
+  assign first_half = read_seq[0];
+  assign first_awake = !sleep_prev[bank_of(read_index)];
+  assign second_awake = !sleep_prev[bank_of(second_index)];
+  assign room = fill_t'(QUEUE_DEPTH) - occupied;
+
+  assign read_first = !clear && present[read_index] && !skid_valid[first_half] && first_awake &&
+      room != '0;
+  assign read_second = read_first && present[second_index] && !skid_valid[!first_half] &&
+      second_awake && room >= fill_t'(2);
+
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      read_half[half] = (read_first && first_half == 1'(half)) ||
+          (read_second && first_half != 1'(half));
+    end
+  end
+
+  // ==========================================================================
+  // Writes and skid
+  // ==========================================================================
+  // A half that is being read, or whose target bank was asleep, parks the
+  // arrival in its skid. The skid writes in the next cycle, because a half
+  // with a full skid is never read and its bank is then awake.
+
+  logic [HALVES-1:0] drain;
+  logic [HALVES-1:0] write_direct;
+  logic [HALVES-1:0] to_skid;
+
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      drain[half] = !clear && skid_valid[half] && !read_half[half] &&
+          !sleep_prev[bank_of(skid_index[half])];
+      write_direct[half] = keep && store.wr_seq[0] == 1'(half) && !skid_valid[half] &&
+          !read_half[half] && !sleep_prev[bank_of(write_index)];
+      to_skid[half] = keep && store.wr_seq[0] == 1'(half) && !write_direct[half];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      skid_valid <= '0;
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (to_skid[half]) begin
+          skid_valid[half] <= 1'b1;
+        end else if (drain[half]) begin
+          skid_valid[half] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < HALVES; half++) begin
+      if (to_skid[half]) begin
+        skid_index[half]   <= write_index;
+        skid_payload[half] <= store.wr_payload;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  logic     [BANKS-1:0] bank_we;
+  addr_t                bank_addr [BANKS];
+  payload_t             bank_wdata[BANKS];
+  payload_t             bank_rdata[BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_en[bank]    = 1'b0;
+      bank_we[bank]    = 1'b0;
+      bank_addr[bank]  = '0;
+      bank_wdata[bank] = store.wr_payload;
+    end
+    for (int half = 0; half < HALVES; half++) begin
+      if (drain[half]) begin
+        bank_en[bank_of(skid_index[half])]    = 1'b1;
+        bank_we[bank_of(skid_index[half])]    = 1'b1;
+        bank_addr[bank_of(skid_index[half])]  = addr_of(skid_index[half]);
+        bank_wdata[bank_of(skid_index[half])] = skid_payload[half];
+      end else if (write_direct[half]) begin
+        bank_en[bank_of(write_index)]   = 1'b1;
+        bank_we[bank_of(write_index)]   = 1'b1;
+        bank_addr[bank_of(write_index)] = addr_of(write_index);
+      end
+    end
+    if (read_first) begin
+      bank_en[bank_of(read_index)]   = 1'b1;
+      bank_addr[bank_of(read_index)] = addr_of(read_index);
+    end
+    if (read_second) begin
+      bank_en[bank_of(second_index)]   = 1'b1;
+      bank_addr[bank_of(second_index)] = addr_of(second_index);
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    jj_sram_sp #(
+        .WORDS      (BANK_WORDS),
+        .WIDTH      (PAYLOAD_BITS),
+        .SLICE_WIDTH(BEAT_BITS / 8)
+    ) u_sram (
+        .clk  (clk),
+        .en   (bank_en[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank]),
+        .sleep(bank_sleep[bank])
+    );
+  end
+
+  // ==========================================================================
+  // Read return
+  // ==========================================================================
+
+  payload_t return_data[HALVES];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      return_count <= '0;
+    end else begin
+      return_count <= 2'(read_first) + 2'(read_second);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_first) begin
+      return_first            <= first_half;
+      return_bank[first_half] <= bank_of(read_index);
+    end
+    if (read_second) begin
+      return_bank[!first_half] <= bank_of(second_index);
+    end
+  end
+
+  assign return_data[0] = bank_rdata[return_bank[return_first]];
+  assign return_data[1] = bank_rdata[return_bank[!return_first]];
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  // Returns enter in sequence order, then a direct flit, whose sequence is
+  // always above the pair that was read before it.
+
+  logic [QUEUE_BITS-1:0] queue_tail;
+  logic                  push_direct;
+
+  assign queue_tail  = queue_head + QUEUE_BITS'(queue_count);
+  assign push_direct = direct && !(bypass && pop);
+
+  always_ff @(posedge clk) begin
+    if (return_count != '0) begin
+      queue[queue_tail] <= return_data[0];
+    end
+    if (return_count == 2'd2) begin
+      queue[queue_tail+1'b1] <= return_data[1];
+    end
+    if (push_direct) begin
+      queue[queue_tail+QUEUE_BITS'(return_count)] <= store.wr_payload;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      queue_head  <= '0;
+      queue_count <= '0;
+    end else begin
+      queue_head <= queue_head + QUEUE_BITS'(queue_pop);
+      queue_count <= queue_count + fill_t'(return_count) + fill_t'(push_direct) -
+          fill_t'(queue_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Sequence state
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      release_seq    <= '0;
+      read_seq       <= '0;
+      store.overflow <= 1'b0;
+    end else begin
+      release_seq    <= release_seq + seq_t'(pop);
+      read_seq       <= read_seq + seq_t'(direct) + seq_t'(read_first) + seq_t'(read_second);
+      store.overflow <= store.wr_valid && beyond;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      present <= '0;
+    end else begin
+      if (read_first) begin
+        present[read_index] <= 1'b0;
+      end
+      if (read_second) begin
+        present[second_index] <= 1'b0;
+      end
+      if (keep) begin
+        present[write_index] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,87 @@
+// ============================================================================
+// jj_reorder_buf_chk.sv : Assertions for the reorder buffer
+// ============================================================================
+
+module jj_reorder_buf_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned FILL_BITS   = 3
+) (
+    input logic                     clk,
+    input logic                     clear,
+    input logic                     valid,
+    input logic                     ready,
+    input payload_t                 payload,
+    input seq_t                     release_seq,
+    input seq_t                     read_seq,
+    input seq_t                     ack,
+    input logic     [FILL_BITS-1:0] occupied,
+    input logic     [          1:0] skid_valid,
+    input logic     [          1:0] drain,
+    input logic     [          1:0] write_direct,
+    input logic     [          1:0] to_skid,
+    input logic     [          1:0] read_half,
+    input logic                     read_second,
+    input logic                     read_first,
+    input logic                     direct
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (clear);
+
+  // Stream handshake
+  stream_held :
+  assert property (valid && !ready |=> valid && $stable(payload));
+
+  // Queue and read pointer
+  queue_bounded :
+  assert property (32'(occupied) <= QUEUE_DEPTH);
+
+  read_ahead_bounded :
+  assert property (32'(seq_t'(read_seq - release_seq)) <= QUEUE_DEPTH);
+
+  ack_below_release :
+  assert property (ack == release_seq - 1'b1);
+
+  pair_needs_first :
+  assert property (read_second |-> read_first);
+
+  direct_excludes_read :
+  assert property (direct |-> !read_first);
+
+  // One access per half, and a skid is never overwritten
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    half_single_access :
+    assert property (read_half[half] |-> !drain[half] && !write_direct[half] && !skid_valid[half]);
+
+    skid_free :
+    assert property (to_skid[half] |-> !skid_valid[half] || drain[half]);
+  end
+
+endmodule
+
+bind jj_reorder_buf jj_reorder_buf_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .FILL_BITS  (QUEUE_BITS + 1)
+) u_jj_reorder_buf_chk (
+    .clk         (clk),
+    .clear       (clear),
+    .valid       (stream.valid),
+    .ready       (stream.ready),
+    .payload     (stream.payload),
+    .release_seq (release_seq),
+    .read_seq    (read_seq),
+    .ack         (status.ack),
+    .occupied    (occupied),
+    .skid_valid  (skid_valid),
+    .drain       (drain),
+    .write_direct(write_direct),
+    .to_skid     (to_skid),
+    .read_half   (read_half),
+    .read_second (read_second),
+    .read_first  (read_first),
+    .direct      (direct)
+);
