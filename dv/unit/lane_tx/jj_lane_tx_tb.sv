@@ -1,0 +1,72 @@
+// ============================================================================
+// jj_lane_tx_tb.sv : Flat-port harness for lane transmit tests
+// ============================================================================
+
+module jj_lane_tx_tb
+  import jj_pkg::*;
+#(
+    parameter int unsigned LANES = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    input  logic                 enc_valid,
+    input  logic [FLIT_BITS-1:0] enc_flit,
+    input  logic                 enc_replay,
+    output logic                 enc_pop,
+
+    output logic                stamp_take,
+    output logic                stamp_data,
+    input  logic [SEQ_BITS-1:0] stamp_ack,
+    input  logic [MSG_BITS-1:0] stamp_msg,
+
+    input logic [WIDTH_CODE_BITS-1:0] tx_width,
+    input logic [      MAX_LANES-1:0] tx_train,
+    input logic                       tx_live,
+    input logic [                1:0] tx_depth,
+    input logic                       tx_flits,
+
+    output logic [LANES*WORD_BITS-1:0] phy_tx_data,
+    input  logic                       phy_tx_strobe,
+
+    output logic flit_sent,
+    output logic replay_sent,
+    output logic null_sent
+);
+
+  jj_enc_flit_if enc ();
+  jj_stamp_if stamp ();
+  jj_lane_ctl_if ctl ();
+
+  assign enc.valid    = enc_valid;
+  assign enc.flit     = enc_flit;
+  assign enc.replay   = enc_replay;
+  assign enc_pop      = enc.pop;
+
+  assign stamp.ack    = stamp_ack;
+  assign stamp.msg    = stamp_msg;
+  assign stamp_take   = stamp.take;
+  assign stamp_data   = stamp.data;
+
+  assign ctl.tx_width = width_e'(tx_width);
+  assign ctl.tx_train = tx_train;
+  assign ctl.tx_live  = tx_live;
+  assign ctl.tx_depth = depth_code_e'(tx_depth);
+  assign ctl.tx_flits = tx_flits;
+
+  jj_lane_tx #(
+      .LANES(LANES)
+  ) u_lane_tx (
+      .clk          (clk),
+      .rst          (rst),
+      .enc          (enc),
+      .stamp        (stamp),
+      .ctl          (ctl),
+      .phy_tx_data  (phy_tx_data),
+      .phy_tx_strobe(phy_tx_strobe),
+      .flit_sent    (flit_sent),
+      .replay_sent  (replay_sent),
+      .null_sent    (null_sent)
+  );
+
+endmodule

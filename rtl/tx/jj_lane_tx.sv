@@ -1,0 +1,271 @@
+// ============================================================================
+// jj_lane_tx.sv : Lane FIFO, late stamp, striping and scrambling
+// ============================================================================
+
+module jj_lane_tx
+  import jj_pkg::*;
+#(
+    parameter int unsigned LANES = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    jj_enc_flit_if.dst enc,
+    jj_stamp_if.lane   stamp,
+    jj_lane_ctl_if.tx  ctl,
+
+    output logic [LANES*WORD_BITS-1:0] phy_tx_data,
+    input  logic                       phy_tx_strobe,
+
+    output logic flit_sent,
+    output logic replay_sent,
+    output logic null_sent
+);
+
+  localparam int unsigned PTR_BITS = $clog2(LANE_FIFO_DEPTH);
+  localparam int unsigned COUNT_BITS = $clog2(LANE_FIFO_DEPTH + 1);
+  localparam int unsigned ENTRY_BITS = FLIT_BITS + 1;
+  localparam int unsigned INDEX_BITS = 3;
+  localparam int unsigned PHASE_BITS = $clog2(TS_SEQ_WORDS);
+  localparam int unsigned CHUNKS = FLIT_BITS / WORD_BITS;
+  localparam int unsigned CHUNK_BITS = $clog2(CHUNKS);
+
+  typedef logic [INDEX_BITS-1:0] index_t;
+
+  // ==========================================================================
+  // Lane count and flit length of a width code
+  // ==========================================================================
+
+  function automatic logic [LANE_ID_BITS:0] width_lanes(input width_e code);
+    return (LANE_ID_BITS + 1)'(1) << code;
+  endfunction
+
+  function automatic index_t last_index(input width_e code);
+    return INDEX_BITS'((CHUNKS >> code) - 1);
+  endfunction
+
+  // ==========================================================================
+  // Word timing
+  // ==========================================================================
+  // A lane enters or leaves training, and flits start or stop, only where a
+  // training sequence would begin and no flit is part sent.
+
+  logic   [WCOUNT_BITS-1:0] wcount;
+  index_t                   index;
+  logic   [      LANES-1:0] train_q;
+  logic                     flits_q;
+  width_e                   width_q;
+
+  logic                     boundary;
+  logic   [      LANES-1:0] train;
+  logic                     flits;
+  width_e                   width;
+  logic                     reseed;
+  logic                     slot;
+
+  assign boundary = wcount[PHASE_BITS-1:0] == '0 && index == '0;
+  assign train    = boundary ? ctl.tx_train[LANES-1:0] : train_q;
+  assign flits    = boundary ? ctl.tx_flits : flits_q;
+  assign width    = boundary && !flits_q ? ctl.tx_width : width_q;
+  assign reseed   = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
+  assign slot     = !rst && phy_tx_strobe && flits && index == '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wcount  <= '0;
+      index   <= '0;
+      train_q <= '0;
+      flits_q <= 1'b0;
+      width_q <= WIDTH_X2;
+    end else if (phy_tx_strobe) begin
+      wcount  <= wcount + 1'b1;
+      train_q <= train;
+      flits_q <= flits;
+      width_q <= width;
+      if (!flits || index == last_index(width)) begin
+        index <= '0;
+      end else begin
+        index <= index + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Flit FIFO
+  // ==========================================================================
+  // An empty FIFO passes the incoming flit straight to the stamp.
+
+  logic  [LANE_FIFO_DEPTH-1:0][ENTRY_BITS-1:0] entries;
+  logic  [       PTR_BITS-1:0]                 write_ptr;
+  logic  [       PTR_BITS-1:0]                 read_ptr;
+  logic  [     COUNT_BITS-1:0]                 count;
+
+  logic                                        empty;
+  logic                                        head_valid;
+  logic                                        head_replay;
+  flit_t                                       head_flit;
+  logic                                        take;
+  logic                                        push;
+  logic                                        pop_stored;
+
+  assign empty = count == '0;
+  assign head_valid = !empty || enc.valid;
+  assign {head_replay, head_flit} = empty ? {enc.replay, enc.flit} : entries[read_ptr];
+  assign take = slot && head_valid;
+  assign push = enc.valid && !(empty && take);
+  assign pop_stored = take && !empty;
+  assign enc.pop = take;
+
+  function automatic logic [PTR_BITS-1:0] ptr_next(input logic [PTR_BITS-1:0] ptr);
+    return ptr == PTR_BITS'(LANE_FIFO_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entries[write_ptr] <= {enc.replay, enc.flit};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= ptr_next(write_ptr);
+      end
+      if (pop_stored) begin
+        read_ptr <= ptr_next(read_ptr);
+      end
+      if (push && !pop_stored) begin
+        count <= count + 1'b1;
+      end else if (pop_stored && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Late stamp
+  // ==========================================================================
+  // Both templates carry ACK and MSG at zero, so the stamp is a plain write
+  // of bits 20:0 and an XOR of their CRC and parity columns.
+
+  seq_t                 null_seq;
+  flit_t                template_flit;
+  flit_t                stamped;
+  flit_t                stamped_q;
+  logic  [HDR_BITS-1:0] stamp_bits;
+  hdr_t                 null_hdr;
+  logic                 head_data;
+  seq_t                 head_seq;
+
+  assign null_hdr   = '{data: 1'b0, seq: null_seq, ack: '0, msg: MSG_NOP};
+  assign stamp_bits = HDR_BITS'({stamp.ack, stamp.msg});
+  assign head_data  = head_flit[HDR_DATA_BIT];
+  assign head_seq   = head_flit[HDR_SEQ_LSB+:SEQ_BITS];
+
+  always_comb begin
+    template_flit = head_valid ? head_flit : null_flit(null_hdr);
+    stamped = template_flit;
+    stamped[HDR_LSB+:STAMP_BITS] = stamp_bits[STAMP_BITS-1:0];
+    stamped[CRC_LSB+:CRC_BITS] = template_flit[CRC_LSB+:CRC_BITS] ^ hdr_crc_delta(stamp_bits);
+    stamped[PAR_LSB+:PAR_BITS] = template_flit[PAR_LSB+:PAR_BITS] ^ hdr_par_delta(stamp_bits);
+  end
+
+  assign stamp.take = slot;
+  assign stamp.data = head_valid;
+
+  // Later words of a flit at x8 and below
+  always_ff @(posedge clk) begin
+    if (slot && width != WIDTH_X16) begin
+      stamped_q <= stamped;
+    end
+  end
+
+  // Lowest sequence not yet sent, for null headers
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      null_seq <= '0;
+    end else if (take && !head_replay && head_data) begin
+      null_seq <= head_seq + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Striping, training words and scrambling
+  // ==========================================================================
+  // Every word that is not a training word advances the lane scrambler, idle
+  // words included, so a lane joins the flit stream in step with the peer.
+
+  scr_t  [LANES-1:0] scrambler;
+  word_t [LANES-1:0] lane_word;
+
+  // Word 0 of lane l is always chunk l, so the fresh stamp only passes a
+  // two-way select and the wide chunk select works from the held copy.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic  [CHUNK_BITS-1:0] chunk;
+    word_t                  flit_word;
+
+    assign chunk = CHUNK_BITS'((32'(index) << width) | 32'(lane));
+    assign flit_word = index == '0 ? stamped[lane*WORD_BITS+:WORD_BITS] :
+        stamped_q[32'(chunk)*WORD_BITS+:WORD_BITS];
+
+    always_comb begin
+      if (train[lane]) begin
+        lane_word[lane] =
+            ts_build(LANE_ID_BITS'(lane), wcount, width, ctl.tx_depth, reseed, ctl.tx_live);
+      end else if (flits && (LANE_ID_BITS + 1)'(lane) < width_lanes(width)) begin
+        lane_word[lane] = flit_word ^ scr_bits(scrambler[lane]);
+      end else begin
+        lane_word[lane] = scr_bits(scrambler[lane]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_scrambler
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+      end else if (phy_tx_strobe) begin
+        if (!train[lane]) begin
+          scrambler[lane] <= scr_next(scrambler[lane]);
+        end else if (reseed) begin
+          scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+        end
+      end
+    end
+  end
+
+  // Training requests of lanes above LANES have no lane to act on
+  if (LANES < MAX_LANES) begin : g_unused_train
+    logic unused_train;
+    assign unused_train = ^ctl.tx_train[MAX_LANES-1:LANES];
+  end
+
+  // ==========================================================================
+  // Output register and events
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      phy_tx_data <= '0;
+    end else if (phy_tx_strobe) begin
+      phy_tx_data <= lane_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flit_sent   <= 1'b0;
+      replay_sent <= 1'b0;
+      null_sent   <= 1'b0;
+    end else begin
+      flit_sent   <= take;
+      replay_sent <= take && head_replay;
+      null_sent   <= slot && !head_valid;
+    end
+  end
+
+endmodule
