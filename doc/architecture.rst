@@ -65,12 +65,12 @@ Reorder buffer           jj_reorder_buf,    rtl/rx    Store by sequence, in-orde
                          jj_rx_unpack                 descriptor parse into RX stream beats
 Power and link manager   jj_power_mgr       rtl/ctrl  Link states, training, width and idle
                                                       handshakes, retrain, lane and SRAM enables
-Registers and counters   jj_regs            rtl/ctrl  APB slave, clock crossing, registers,
-                                                      counters, interrupts
+Registers and counters   jj_regs,           rtl/ctrl  APB slave and clock crossing, registers,
+                         jj_apb_cdc                   counters, interrupts
 Top level                jj_dll             rtl/top   Flat ports, unit wiring, reset synchronizers
 =======================  =================  ========  ============================================
 
-The shared definitions are the package ``jj_pkg`` (flit geometry, header and message fields, descriptor, training word, scrambler, CRC, GF(2^8) and late-stamp functions) and the generated constant tables of ``jj_tables_pkg``. The wrappers ``jj_sram_sp``, ``jj_clock_gate``, ``jj_sync`` and ``jj_reset_sync`` hide the RAM macros, clock gates and synchronizers.
+The shared definitions are the package ``jj_pkg`` (flit geometry, header and message fields, descriptor, training word, scrambler, CRC, GF(2^8) and late-stamp functions) and the generated packages ``jj_tables_pkg`` (CRC and RS constant tables) and ``jj_regs_pkg`` (register addresses and fields). The register package and the software header are generated from one register table, and ``make regs`` fails when either is out of date. The wrappers ``jj_sram_sp``, ``jj_clock_gate``, ``jj_sync`` and ``jj_reset_sync`` hide the RAM macros, clock gates and synchronizers.
 
 3 Pipelines
 ===========
@@ -78,56 +78,79 @@ The shared definitions are the package ``jj_pkg`` (flit geometry, header and mes
 3.1 Transmit
 ------------
 
-The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The limit is 12 cycles.
+The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 9 cycles, or 10 when the PHY skips a strobe, against the limit of 12.
 
-=================================================  ======
-Stage                                              Cycles
-=================================================  ======
-Stream input register                              1
-Slot FIFO, descriptor parse and credit gate        2
-New or replay select, sequence number, replay      1
-write
-CRC, three stages                                  3
-RS encoder                                         1
-Lane FIFO, passed through when empty               0
-Late stamp, striping, scrambling, output register  1
-Wait for the strobe, at most                       1
-Total                                              10
-=================================================  ======
+===============  =================================================  ======
+Unit             Stage                                              Cycles
+===============  =================================================  ======
+Packer           Stream input register                              1
+Packer           Slot FIFO write                                    1
+Packer           Credit gate, close rule, payload output register   1
+Flit builder     New or replay select, sequence number, replay      1
+                 write
+Flit builder     CRC, three stages                                  3
+Flit builder     RS encoder                                         1
+Lane transmit    Lane FIFO, passed through when empty               0
+Lane transmit    Late stamp, striping, scrambling, PHY register     1
+Lane transmit    Wait for the strobe, at most                       1
+Total                                                               10
+===============  =================================================  ======
 
-The flit builder computes CRC and parity with ACK and MSG at zero. Lane transmit takes one flit per wire-flit slot from its FIFO, or a null template when the FIFO is empty, writes the ACK and MSG supplied by the message scheduler and corrects CRC and parity by XOR with fixed linear functions of those 21 header bits. Every header is therefore finished in wire order, and null flits never use the large engines. The builder issues flits against a count of free lane FIFO entries, so a flit never stalls inside the CRC pipeline.
+The flit builder takes a flit in cycle T and presents it to lane transmit in cycle T+5, and its pipeline never stalls. It issues flits against a count of free entries in the 8-flit lane FIFO, spending one when it takes a flit and regaining one when lane transmit pops, so a taken flit never waits inside the CRC pipeline. A replay offer always wins the take over a new payload.
+
+The builder computes CRC and parity with ACK and MSG at zero. Lane transmit takes one flit per wire-flit slot from its FIFO, or a null template when the FIFO is empty, writes the ACK and MSG supplied by the message scheduler and corrects CRC and parity by XOR with fixed linear functions of those 21 header bits. Every header is therefore finished in wire order, and null flits never use the large engines.
 
 3.2 Receive
 -----------
 
-The receive stages are listed in the table below, with the cycles that each adds to the latency from a lane word to its RX beat at x16 with no sequence missing. The limit is 16 cycles.
+The receive stages are listed in the table below, with the cycles that each adds to the latency from the last lane word of a flit to its RX beat at x16 with no skew and no sequence missing. The total is 13 cycles against the limit of 16.
 
-=================================================  ======
-Stage                                              Cycles
-=================================================  ======
-PHY input register                                 1
-Bit rotation                                       1
-Deskew FIFO, latest lane                           1
-Descrambling, destriping, clean-null check         1
-Syndromes                                          1
-Locate and correct                                 1
-CRC check, three stages                            3
-Sequence check and reorder bypass                  1
-Descriptor parse into slots                        2
-Stream output register                             1
-Total                                              13
-=================================================  ======
+===============  =================================================  ======
+Unit             Stage                                              Cycles
+===============  =================================================  ======
+Lane receive     PHY input register                                 1
+Lane receive     Bit rotation                                       1
+Lane receive     Deskew delay lines                                 1
+Lane receive     Descrambling, framing, destriping                  1
+FEC decoder      Clean-null check, syndromes                        1
+FEC decoder      Locate and correct                                 1
+RX checker       CRC check, three stages                            3
+RX checker       Sequence check, hole tracker                       1
+Reorder buffer   Bypass to the RX unpacker                          0
+RX unpacker      Flit register                                      1
+RX unpacker      Descriptor chain into slots                        1
+RX unpacker      Stream output register                             1
+Total                                                               13
+===============  =================================================  ======
 
-A clean null flit skips the FEC and CRC engines and an uncorrectable flit skips the CRC engine. Their headers follow a delay line of the same length, so the RX checker sees headers in arrival order. A flit that arrives in order while the reorder buffer is empty and the stream is ready bypasses the buffer.
+A lane with a bit offset adds the one word that the channel still owes, and skew adds the delay of the latest lane. The FEC decoder takes 2 cycles for every flit, clean nulls included. A clean null flit and an uncorrectable flit skip the CRC engine, and their headers follow a 3-cycle delay line, so the RX checker sees headers in arrival order. The RX checker presents a bypassed payload in the cycle of its sequence check, straight from its registered write.
+
+3.3 Header loop
+---------------
+
+Trusted headers leave the RX checker one per flit, in arrival order, and update the transmit side with the delays listed in the table below.
+
+=======================================================  ======
+Path                                                     Cycles
+=======================================================  ======
+Trusted header to the ACK, RETRY and window update       1
+Trusted CREDIT to tx_credits                             1
+Release at the reorder buffer to the ACK in the stamp    2
+Replay read issued to the flit offered to the builder    1
+=======================================================  ======
+
+The message scheduler recomputes the MSG every cycle from the state of the cycle before, so the MSG never depends on the take by lane transmit. The hole timer starts when the RX checker loads a request into its request register, which holds one request until the scheduler stamps it.
 
 4 Memories
 ==========
 
-Both buffers store the 240-byte payload of a flit in one 2,048-bit row built from eight ``fakeram7_64x256`` macros of the ASAP7 PDK side by side, behind ``jj_sram_sp``. The wrapper is single-port without a write mask, like the macro, and adds a sleep input. Each bank has an access enable for reads and writes and its own sleep input, and the model in the wrapper returns unknown data after sleep to catch a read of lost contents.
+Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj_sram_sp`` bank. The wrapper is single-port without a write mask, like the ``fakeram7_64x256`` macro of the ASAP7 PDK, returns read data one cycle after the access, and adds a sleep input. Each bank has an access enable for reads and writes and its own sleep input, and the model in the wrapper returns unknown data after sleep to catch a read of lost contents. The reorder banks are split into 256-bit slices (seven of 256 bits and one of 128), one per macro. The replay banks are one slice of 1,920 bits, and the counts below assume that they map onto 8 macros per bank like the reorder banks.
 
-The replay buffer has DEPTH/64 banks of 64 entries, selected by the upper bits of the sequence number modulo DEPTH. A lightly loaded link therefore keeps one bank awake. The retry controller owns the single port and gives a replay read priority over a new-flit write in the same bank, which waits one cycle.
+The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
-The reorder buffer cannot hold back its writes, so it is split by sequence bit 0 into an even and an odd half, and each half into banks of up to 64 rows. A release reads an even and odd pair in one cycle into an output queue of four flits, an arrival writes one half, and a write that meets a read in its half, or finds its bank asleep, waits one cycle in a one-entry skid. A cycle without a release can write to both halves. The macro counts are listed in the table below.
+The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of four payloads, when the queue has room for them and neither half's skid is full. An arrival writes its half directly. When that half is being read or the target bank was asleep, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). A bank sleeps when it holds no flit and is not the target of the arriving write, so in normal running the reorder banks sleep entirely.
+
+The banks and macros are listed in the table below.
 
 =====  ============  ============  ============  ============  ======
 DEPTH  Replay banks  Replay        Reorder       Reorder       Total
@@ -138,16 +161,30 @@ DEPTH  Replay banks  Replay        Reorder       Reorder       Total
 256    4             32            4             32            64
 =====  ============  ============  ============  ============  ======
 
-A bank with no live entry that is not about to be written is put to sleep, so in normal running the reorder buffer, which is bypassed, sleeps entirely.
+The other buffers are flip-flops, as listed in the table below.
+
+===============  =============================================================
+Unit             Storage
+===============  =============================================================
+Packer           Slot FIFO of 48 slots and one payload output register
+Lane transmit    Lane FIFO of 8 flits
+Retry control    Selective queue of 8 sequence numbers
+Lane receive     Deskew delay lines of 8 words per lane
+RX checker       Hole table of 4 entries and one request register
+Reorder buffer   Output queue of 4 payloads and one skid entry per half
+RX unpacker      Output register and one skid register
+===============  =============================================================
 
 5 Clocks, resets and enables
 ============================
 
-The block has two clock domains. The core clock (533.33 MHz) runs every datapath unit, the power and link manager and the register file. The APB clock runs only the APB slave, which passes each access to the core domain through a request and acknowledge handshake built on ``jj_sync``.
+The block has two clock domains. The core clock (533.33 MHz) runs every datapath unit, the power and link manager and the register file. The APB clock runs only the APB slave in ``jj_apb_cdc``, which passes each access to the core domain through a four-phase request and acknowledge handshake built on ``jj_sync``, with one access in flight. An access takes at least about 2 APB and 3 core cycles.
 
-Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
+Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
-Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
+The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+
+Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 
 6 Integration
 =============

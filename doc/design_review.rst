@@ -9,97 +9,103 @@ The architecture was reviewed before any design work and read a second time late
 
 The findings are listed in the table below.
 
-===  ==============================================  ========  ============================================  ========================================
+===  ==============================================  ========  ============================================  ============================================
 ID   Failing case                                    Severity  Fix                                           Test or run
-===  ==============================================  ========  ============================================  ========================================
-R1   The transaction layer pauses inside a 4 KiB     High      The all-zero descriptor is the pad code. A    Packer unit test (open_packet_waits,
-     packet at light load. A partial flit closed at            flit closes early only after a complete       light_load_latency). Top-level test with
-     that point would make the receiver read the               packet, and inside a packet it waits while    tvalid bubbles inside large packets, not
-     empty slots as packet data, and every later               null flits fill the wire.                     built yet.
+===  ==============================================  ========  ============================================  ============================================
+R1   The transaction layer pauses inside a 4 KiB     High      The all-zero descriptor is the pad code. A    Packer unit tests open_packet_waits and
+     packet at light load. A partial flit closed at            flit closes early only after a complete       light_load_latency. Top-level test bubbles.
+     that point would make the receiver read the               packet, and inside a packet it waits while
+     empty slots as packet data, and every later               null flits fill the wire.
      packet would be misframed. There was no pad
      code.
-R2   A class runs out of credits, both replay        High      IDLE_NAK while a credit return is unsent.     Top-level idle tests with an exhausted
-     buffers are empty and the link enters idle.               The closing flits span a full credit          class and a late release, and with the
-     The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   last closing flit corrupted, not built
-     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   yet. Message model (make model).
-     wakes the link. A CREDIT lost in the last                 sent first after the wake.
+R2   A class runs out of credits, both replay        High      IDLE_NAK while a credit return is unsent.     Message model variant link_power_credit.
+     buffers are empty and the link enters idle.               The closing flits span a full credit          Top-level idle tests with an exhausted class
+     The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   and a late release, and with the last
+     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   closing flit corrupted, not built yet,
+     wakes the link. A CREDIT lost in the last                 sent first after the wake.                    because idle is not built.
      flits before sleep hangs the link the same
      way.
-R3   Widening from x8 to x16 with a returning lane   High      Training words carry the wire-word count      Lane receive unit test with 0 to 8 words
-     3 words late. Training words placed only at               modulo 32, which places a returning lane      of skew on returning lanes at every
-     flit boundaries fit every odd skew, so the                within the 8-word skew range at every width.  width step, and top-level widening tests
-     lane can be placed wrongly and every flit                                                               with skew, not built yet.
-     after the switch is misframed.
-R4   The RX stream holds ready low for microseconds  Medium    No transmitter ack timer. The next header     RX checker unit test (long_stall,
-     and the ACK stops. A transmitter ack timer                repairs a lost ACK, the receiver's hole       stall_with_errors). Top-level long-stall
-     would replay the whole window again and again,            timer a lost request or retransmission, and   test with no replay counted and no
-     with false replay counts and the engines at               the health timer a silent far end. A go-back  duplicate delivered, not built yet.
-     full power.                                               walk skips entries freed while it runs.
-R5   A countdown of 7 to 0 stamped by the flit       High      ACK and MSG are stamped in lane transmit, so  Top-level width tests at every step
-     builder. At x16 only three counts are checked             countdown headers are consecutive wire        under full and light load, with
-     before the switch flit reaches the destriper,             flits. The countdown runs from 31, which      countdown headers corrupted, not built
-     and null flits between countdown headers break            leaves at least eight checked headers at      yet.
-     the count, so the receiver switches at the                x16. A missed switch retrains onto the width
+R3   Widening from x8 to x16 with a returning lane   High      Training words carry the wire-word count      Lane receive unit tests
+     3 words late. Training words placed only at               modulo 32, which places a returning lane      offsets_and_skew_at_every_width and
+     flit boundaries fit every odd skew, so the                within the 8-word skew range at every width.  lanes_train_under_traffic. Top-level test
+     lane can be placed wrongly and every flit                                                               skew_offsets at bring-up. Top-level widening
+     after the switch is misframed.                                                                          tests not built yet, because width changes
+                                                                                                             are not built.
+R4   The RX stream holds ready low for microseconds  Medium    No transmitter ack timer. The next header     RX checker unit tests long_stall and
+     and the ACK stops. A transmitter ack timer                repairs a lost ACK, the receiver's hole       stall_with_errors. Retry controller unit
+     would replay the whole window again and again,            timer a lost request or retransmission, and   test ack_stall. Top-level test rx_stall,
+     with false replay counts and the engines at               the health timer a silent far end. A go-back  which counts no replay, duplicate or
+     full power.                                               walk skips entries freed while it runs.       go-back.
+R5   A countdown of 7 to 0 stamped by the flit       High      ACK and MSG are stamped in lane transmit, so  Message scheduler unit test
+     builder. At x16 only three counts are checked             countdown headers are consecutive wire        width_switch_countdown. Message model
+     before the switch flit reaches the destriper,             flits. The countdown runs from 31, which      variant link_width. Top-level width tests
+     and null flits between countdown headers break            leaves at least eight checked headers at      with corrupted countdown headers not built
+     the count, so the receiver switches at the                x16. A missed switch retrains onto the width  yet, because width changes are not built.
      wrong flit.                                               in the training words.
-R6   At a 400 ns round trip a hole holds the window  High      Error targets are measured over the package   Error-rate runs at the package channel
-     base for about two round trips, so the                    channel of 8 cycles each way. The first       and at 400 ns, and forced-loss runs for
-     256-flit window stalls and goodput falls to               timeout of a hole repeats its selective       the go-back cost, not built yet.
-     about 87% of error-free. A go-back after a                request, and only the second falls back to
-     single timeout would also cost about half a               go-back-N. The 400 ns figure is measured and
-     flit per bad flit.                                        reported as a stated limit.
+R6   At a 400 ns round trip a hole holds the window  High      Error targets are measured over the package   RX checker unit test
+     base for about two round trips, so the                    channel of 8 cycles each way. The first       hole_repeat_then_go_back. Top-level test
+     256-flit window stalls and goodput falls to               timeout of a hole repeats its selective       lossy (long run). Error-rate runs at the
+     about 87% of error-free. A go-back after a                request, and only the second falls back to    package channel and at 400 ns, and
+     single timeout would also cost about half a               go-back-N. The 400 ns figure is measured and  forced-loss runs for the go-back cost, not
+     flit per bad flit.                                        reported as a stated limit.                   built yet.
 R7   Credits of 64 bytes returned modulo 256 allow   High      CREDIT carries the cumulative return divided  Credit bound assertions in the credit
-     only 255 outstanding per class, so one class              by 4, so up to 1,020 credits may be           manager checker. Single-class goodput
-     reaches about 32% of the ceiling at 400 ns.               outstanding per class, and a class in use     test, not built yet. Message model (make
-                                                               advertises at least 67.                       model).
-R8   At x2 and 5% load a data flit comes every 21    Medium    Load is measured against the x16 ceiling.     Power run at x2 and 5% load reporting
-     cycles, and one enable per three-stage engine             Every engine stage has its own enable, the    every stage and bank enable, not built
-     is active in 14% of cycles, above the 12%                 SRAM figure is the access enable, and         yet.
+     only 255 outstanding per class, so one class              by 4, so up to 1,020 credits may be           manager checker, and credit manager unit
+     reaches about 32% of the ceiling at 400 ns.               outstanding per class, and a class in use     tests random_exchange and protocol_errors.
+                                                               advertises at least 67.                       Top-level test single_class, which checks
+                                                                                                             delivery but measures no goodput. Message
+                                                                                                             model variants link_credit, link_min_credit,
+                                                                                                             below_min_credit and above_max_credit.
+R8   At x2 and 5% load a data flit comes every 21    Medium    Load is measured against the x16 ceiling.     Registers unit test counters for the
+     cycles, and one enable per three-stage engine             Every engine stage has its own enable, the    activity counters. Power run at x2 and 5%
+     is active in 14% of cycles, above the 12%                 SRAM figure is the access enable, and         load not built yet.
      target.                                                   activity counters expose them all.
-R9   Even and odd reorder halves of four banks each  Medium    Reorder halves use banks of 64 rows (32       make synth cell report and make pnr per
-     used 64 macros at half fill, and the block is             macros at DEPTH 256) and the replay buffer    unit, not built yet.
+R9   Even and odd reorder halves of four banks each  Medium    Reorder halves use banks of 64 rows (32       make synth, unit by unit at the default
+     used 64 macros at half fill, and the block is             macros at DEPTH 256) and the replay buffer    build. make pnr not built yet.
      near 200,000 cells even in the smallest build.            DEPTH/64 banks. The small build is laid out
                                                                unit by unit, with each CRC engine as its
                                                                own block.
-R10  A 64-entry receiver facing a 256-entry          Low       Training words carry DEPTH, and each          RX checker unit test (reorder_full).
-     transmitter turns every RX stall longer than              transmitter's window is the smaller of the    Top-level test pairing builds of
-     64 flits into repeated go-backs.                          two ends' DEPTH.                              different DEPTH, not built yet.
-S1   Class 0 has 64 credits granted. One beat holds  High      A flit also closes, with the pad code, when   Packer unit test
-     a complete 64-byte packet A and the start of a            its last packet is complete and the next      (blocked_packet_releases_flit). Top-
-     4 KiB packet B, which lacks credits. The flit             packet lacks credits.                         level test with a starved class, not
-     holding A may not close while B's slots wait,                                                           built yet.
+R10  A 64-entry receiver facing a 256-entry          Low       Training words carry DEPTH, and each          RX checker unit test reorder_full. Retry
+     transmitter turns every RX stall longer than              transmitter's window is the smaller of the    controller unit test window_fill at every
+     64 flits into repeated go-backs.                          two ends' DEPTH.                              far DEPTH. Top-level test mixed_depth (DEPTH
+                                                                                                             64 against 256).
+S1   Class 0 has 64 credits granted. One beat holds  High      A flit also closes, with the pad code, when   Packer unit tests
+     a complete 64-byte packet A and the start of a            its last packet is complete and the next      blocked_packet_releases_flit and
+     4 KiB packet B, which lacks credits. The flit             packet lacks credits.                         starved_class. Top-level test with a starved
+     holding A may not close while B's slots wait,                                                           class not built yet.
      so A never leaves, its credit never returns
      and the link hangs.
-S2   A burst destroys five flits, the receiver       High      A go-back timer runs while any sequence       RX checker unit tests
-     falls back to go-back-N and H moves past them.            below H is missing, is reloaded by progress,  (go_back_resend_lost,
-     A resent flit is lost again during the walk.              and repeats the go-back when it expires. H    go_back_request_lost). Message model
-     It was never tracked, so no one asks for it,              and the stored flits are kept.                (make model).
+S2   A burst destroys five flits, the receiver       High      A go-back timer runs while any sequence       RX checker unit tests go_back_resend_lost,
+     falls back to go-back-N and H moves past them.            below H is missing, is reloaded by progress,  go_back_request_lost and
+     A resent flit is lost again during the walk.              and repeats the go-back when it expires. H    go_back_during_stall. Message model variants
+     It was never tracked, so no one asks for it,              and the stored flits are kept.                link_retry and plan_gap_timer.
      the window fills and good headers keep the
      health timer quiet. A lost go-back request
      stalls the same way.
-S3   One end is reset while the other has taken      High      tx_tsop marks packet starts. On a link-down   Packer unit tests (link_down_resync,
-     half of a packet from its TX stream. After the            the packer clears its parser and discards     mark_inside_packet, mark_missing).
-     link-down, payload is parsed as a descriptor              slots up to the next mark, and the RX stream  Unpacker abort test and top-level reset
-     at one end or the other, false packets are                ends a cut packet with an abort beat.         in mid-packet, not built yet.
-     delivered and framing stays wrong. The RX
-     stream may also hold half a packet with no
+S3   One end is reset while the other has taken      High      tx_tsop marks packet starts. On a link-down   Packer unit tests link_down_resync,
+     half of a packet from its TX stream. After the            the packer clears its parser and discards     mark_inside_packet and mark_missing.
+     link-down, payload is parsed as a descriptor              slots up to the next mark, and the RX stream  Unpacker unit test link_down_aborts_packet.
+     at one end or the other, false packets are                ends a cut packet with an abort beat.         Top-level test core_reset_one_end, and
+     delivered and framing stays wrong. The RX                                                               reset_alone with a core reset of either end,
+     stream may also hold half a packet with no                                                              which is an expected failure.
      end.
-S4   A sends IDLE_REQ with an empty replay buffer,   High      New data flits are held at the requester      Top-level idle test with data offered
-     then a data flit before the answer. B has                 from IDLE_REQ until the answer and at the     during the handshake, not built yet.
-     already answered and gone to sleep, the flit              responder from IDLE_ACK. Each end confirms    Message model (make model).
-     is lost, and both ends sleep with it                      an empty replay buffer before it sleeps, and
-     unacknowledged while nothing wakes the link.              held data wakes the link.
-S5   A's transaction layer holds packets worth 600   High      The held count per class survives a link-     Credit manager unit test and top-level
-     of 1,020 credits when B alone is reset. At                down, and the returned count starts at the    reset of one end with held packets, not
-     link-up A grants all 1,020 although only 420              advertised total less the held count. A       built yet. Message model (make model).
-     are free, and the later release of the 600                transaction layer discards its held packets
-     leaves B holding more than the advertised                 when its own end's core is reset.
-     total.
-S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder repeats IDLE_ACK and sleeps     Top-level idle test with a corrupted
-     stays awake, A's health timer retrains on                 only after the requester's lanes go quiet.    IDLE_ACK, not built yet. Message model
-     lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           (make model).
-     A's training timeout takes the link down and              RETRY_TIMEOUT until answered, and a retrain
-     loses A's accepted packets.                               raises phy_wake_req.
-===  ==============================================  ========  ============================================  ========================================
+S4   A sends IDLE_REQ with an empty replay buffer,   High      New data flits are held at the requester      Message model variants link_power,
+     then a data flit before the answer. B has                 from IDLE_REQ until the answer and at the     plan_idle_hold and plan_cross_nak. Top-level
+     already answered and gone to sleep, the flit              responder from IDLE_ACK. Each end confirms    idle test with data offered during the
+     is lost, and both ends sleep with it                      an empty replay buffer before it sleeps, and  handshake not built yet, because idle is not
+     unacknowledged while nothing wakes the link.              held data wakes the link.                     built.
+S5   A's transaction layer holds packets worth 600   High      The held count per class survives a           Credit manager unit test
+     of 1,020 credits when B alone is reset. At                link-down, and the returned count starts at   held_credits_survive_link_down. Message
+     link-up A grants all 1,020 although only 420              the advertised total less the held count. A   model variants link_restart and
+     are free, and the later release of the 600                transaction layer discards its held packets   plan_restart. Top-level test reset_alone
+     leaves B holding more than the advertised                 when its own end's core is reset.             with a core reset of either end, which is an
+     total.                                                                                                  expected failure.
+S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder repeats IDLE_ACK and sleeps     Power manager unit test answers_init_done.
+     stays awake, A's health timer retrains on                 only after the requester's lanes go quiet.    Message model variants link_power,
+     lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           plan_idle_answer, plan_answer_hold and
+     A's training timeout takes the link down and              RETRY_TIMEOUT until answered, and a retrain   plan_ctrl_repeat. Top-level idle test with a
+     loses A's accepted packets.                               raises phy_wake_req.                          corrupted IDLE_ACK not built yet, because
+                                                                                                             idle is not built.
+===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review
 ===================================
@@ -109,4 +115,4 @@ A receiver that tracks one hole at a time, with go-back-N on any second loss, ca
 3 Status
 ========
 
-A test marked "not built yet" is planned in the test plan and does not exist in the repository. The message model is written, and the make model target that runs it is not built yet. No row has been closed by a run of the complete link, because the top-level testbench is not built yet.
+A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 are expected failures and stay in the suite until the design is fixed.

@@ -133,7 +133,7 @@ A beat is transferred at a rising edge of core_clk at which tx_tvalid and tx_tre
 
 The valid slots of successive beats form one slot stream in slot order. A beat holds 1 to 16 valid slots, contiguous from slot 0, and it may hold the end of one packet, whole packets and the start of another. tx_tsop must be high for exactly the slots that hold a descriptor (section 4.1). The tx_tdata and tx_tsop bits of slots that are not valid are ignored. A beat with tx_tkeep at zero is accepted and has no effect. The block uses the number of valid slots of a beat and does not check that they are contiguous, so any other tx_tkeep pattern gives undefined framing.
 
-tx_tready is low in core reset, in the states DISABLED, TRAIN and INIT, after a fatal framing error, and while the packer has no room for a beat. It can be high in the states ACTIVE, IDLE_ENTRY, SLEEP, WAKE and RETRAIN. A beat accepted while the link is idle or entering idle is held in the block and wakes the link.
+tx_tready is low in core reset, in the states DISABLED, TRAIN and INIT, after a fatal framing error, and while the packer has no room for a beat. It can be high in the states ACTIVE, IDLE_ENTRY, SLEEP, WAKE and RETRAIN, except in a retrain that began in INIT. A beat accepted while the link is idle or entering idle is held in the block and wakes the link.
 
 tx_credits is a registered output. For class c it shows the credits that the far end has granted, less the credits of the packets that have passed the credit gate (section 4.4). It falls in the cycle after a packet passes the gate and rises in the cycle after a trusted CREDIT message is processed. Packets that are accepted on the port but still wait in front of the gate are not yet subtracted, so a transaction layer that must never block the port subtracts them itself. A class shows zero from a link-down until its first CREDIT after link-up.
 
@@ -142,11 +142,11 @@ tx_wake is a level. While it is high the block makes no idle request, and an idl
 2.3 RX stream
 -------------
 
-The RX stream delivers one beat for each released data flit. Slot s of the beat is slot s of the flit payload (section 3.1), and rx_tkeep is high for the slots that hold packet data, which run contiguously from slot 0 up to the pad code or the end of the flit. rx_tsop[s] is high for a slot that holds a descriptor, and rx_tclass gives that packet's class. The descriptor bytes are delivered as part of the packet. A released flit always yields a beat with at least one valid slot. Null flits and the pad slots are never delivered, and the content of rx_tdata in slots that are not valid is undefined.
+The RX stream delivers one beat for each released data flit. Slot s of the beat is slot s of the flit payload (section 3.1), and rx_tkeep is high for the slots that hold packet data, which run contiguously from slot 0 up to the pad code or the end of the flit. rx_tsop[s] is high for a slot that holds a descriptor, and rx_tclass gives that packet's class there and is zero in every other slot. The descriptor bytes are delivered as part of the packet. A flit from a conforming transmitter always yields a beat with at least one valid slot, and a released flit whose slot 0 holds the pad code yields no beat. Null flits and the pad slots are never delivered, and the content of rx_tdata in slots that are not valid is undefined.
 
 rx_tvalid stays high and the beat stays unchanged until rx_tready is high. rx_tready may be held low for any time. No data is lost while it is low, because the ACK does not advance and the far transmitter stops at its window (section 7).
 
-When the link goes down (section 10.3) while a packet has been delivered in part, the block sends one abort beat, with rx_tvalid and rx_tabort high and rx_tkeep and rx_tsop at zero, before any later beat. The transaction layer discards the partial packet. rx_tabort is low in every other beat.
+When the link goes down (section 10.3), beats already formed from released flits are still delivered, and released flits not yet formed into beats are dropped. If the last delivered beat leaves a packet open, the block then sends one abort beat, with rx_tvalid and rx_tabort high and rx_tkeep and rx_tsop at zero, before any later beat. The transaction layer discards the partial packet. rx_tabort is low in every other beat. A core reset sends no abort beat.
 
 2.4 Credit release
 ------------------
@@ -168,9 +168,9 @@ In a cycle with phy_rx_valid high the PHY presents one new word on every lane. T
 2.7 APB and interrupt
 ---------------------
 
-The register port is an APB3 slave without PSTRB and PPROT. Address bits 1:0 are ignored. Each access is carried into the core clock domain and completed there, and apb_pready is low until the core domain has answered, so the number of wait states is not fixed. A read returns the value of the register in the core cycle in which the access is executed.
+The register port is an APB3 slave without PSTRB and PPROT. Address bits 1:0 are ignored. Each access is carried into the core clock domain and completed there, and apb_pready is low until the core domain has answered, so the number of wait states is not fixed. A read returns the value of the register in the core cycle in which the access is executed, and apb_prdata is zero for a write and for an access that ends with apb_pslverr high.
 
-An access to an unmapped address completes without error, reads zero and has no effect. An access while the core domain is in reset completes with apb_pslverr high, reads zero and has no effect. apb_pready is low while the APB domain is in reset.
+An access to an unmapped address completes without error, reads zero and has no effect. An access while the core domain is in reset completes with apb_pslverr high, reads zero and has no effect, and so does an access in flight when a core reset asserts. apb_pready is low while the APB domain is in reset.
 
 irq is high in every cycle in which some bit is set in both INT_STATUS and INT_ENABLE (section 11). It is a registered output and is low in core reset.
 
@@ -190,7 +190,7 @@ RX       16 cycles  From the cycle in which phy_rx_valid presents the last word
                     first presents its beat, with rx_tready high
 =======  =========  ============================================================
 
-The TX figure includes up to one cycle spent waiting for the strobe and assumes that the lane FIFO is empty and that the packet was presented without bubbles. Lane skew adds its words to the RX figure.
+The TX figure includes up to one cycle spent waiting for the strobe and assumes that the lane FIFO is empty and that the packet was presented without bubbles. Lane skew adds its words to the RX figure. The stage budgets that meet both limits are given in the Juja-DLL Architecture, section 3.
 
 3 Flit format
 =============
@@ -371,7 +371,7 @@ The open flit is closed and handed on in one of two cases:
 
 A flit closed early carries the pad code in the slot after its last packet, and every later slot of that flit is zero. A flit whose last packet is incomplete waits for the rest of that packet, and null flits fill the wire meanwhile. At full load every flit is therefore full, and at light load a packet presented without bubbles leaves without waiting for more.
 
-A slot marked with tx_tsop that holds the pad code ends the beat. That slot and the later slots of the beat are ignored, so the transaction layer may use the pad code to close a beat early. The packer checks framing at every other slot where its parser expects a descriptor, and either of the following is a fatal framing error:
+A slot marked with tx_tsop that holds the pad code ends the beat. That slot and the later slots of the beat are ignored, so the transaction layer may use the pad code to close a beat early. Like any marked slot, it must sit where a descriptor is expected. The packer checks framing at every other slot where its parser expects a descriptor, and either of the following is a fatal framing error:
 
 - The descriptor is not valid.
 - tx_tsop is low for a slot that must hold a descriptor, or high for a slot inside a packet.
@@ -383,7 +383,7 @@ After a core reset, a link-down or a write of LINK_EN to 0, the packer clears it
 4.3 Delivery on receive
 -----------------------
 
-The unpacker parses the descriptors of released flits in the same way as the packer, without credit checks, and presents each flit as one beat (section 2.3). A pad code where a descriptor is expected ends the flit's data. An invalid descriptor where a descriptor is expected is a receive framing error. It cannot be recovered in place, so the block raises the RX_FRAMING interrupt and takes the link down (section 10.3), which resets both ends.
+The unpacker parses the descriptors of released flits in the same way as the packer, without credit checks, and presents each flit as one beat (section 2.3). A pad code where a descriptor is expected ends the flit's data. An invalid descriptor where a descriptor is expected is a receive framing error. The slots before it are delivered, and every later released flit is dropped. The error cannot be recovered in place, so the block raises the RX_FRAMING interrupt and takes the link down (section 10.3), which resets both ends.
 
 4.4 Credits
 -----------
@@ -393,9 +393,9 @@ Credits are counted per class in units of 64 bytes (four slots). Each end keeps 
 - For its transmitter, a limit (credits granted by the far end since link-up) and a consumed count. The available credits are the limit less the consumed count, and they are shown on tx_credits.
 - For its receiver, a held count (credits of packets delivered to the transaction layer and not yet released) and a returned count (credits returned to the far end since link-up, including the initial grant).
 
-When a packet's first slot is delivered on the RX stream, the credits of the whole packet are added to the held count of its class. A packet later cut by an abort beat stays in the held count, and the transaction layer releases its credits when it discards it. A release on rx_credit_release lowers the held count and raises the returned count by the same amount.
+When a packet's first slot is delivered on the RX stream (the beat is taken with rx_tvalid and rx_tready high), the credits of the whole packet are added to the held count of its class. A delivery that raises a held count above the advertised total of its class is a protocol error and raises the PROTOCOL interrupt. A packet later cut by an abort beat stays in the held count, and the transaction layer releases its credits when it discards it. A release on rx_credit_release lowers the held count and raises the returned count by the same amount.
 
-The receiver sends the returned count of each class as CREDIT value floor(returned / 4) mod 256. Up to 3 credits per class can therefore wait for the next unit of 4. At link-up (entry to INIT) the returned count of class c starts at CREDIT_ADV[c] less the held count of class c, or at zero if the held count is larger, and the consumed count and limit start at zero. The first CREDIT of class c that the transmitter receives after link-up sets its limit to 4v. Each later CREDIT of value v adds 4 x ((v - v_last) mod 256) to the limit, where v_last is the previous value received for that class. A CREDIT that would make the available credits of a class exceed 1,020 is a protocol error. It is ignored and the PROTOCOL interrupt is raised.
+The receiver sends the returned count of each class as CREDIT value floor(returned / 4) mod 256. Up to 3 credits per class can therefore wait for the next unit of 4. At link-up (entry to INIT) the returned count of class c starts at CREDIT_ADV[c] less the held count of class c, or at zero if the held count is larger, and the consumed count and limit start at zero. The first CREDIT of class c that the transmitter receives after link-up sets its limit to 4v. Each later CREDIT of value v adds 4 x ((v - v_last) mod 256) to the limit, where v_last is the previous value received for that class. A CREDIT that would make the available credits of a class exceed 1,020 is a protocol error. It adds nothing to the limit and raises the PROTOCOL interrupt, and its value still becomes v_last. A CREDIT for a class at or above CLASSES is ignored.
 
 The advertised total per class is 0 to 1,020 credits, so that the difference between two received values never exceeds 255 units. A class that carries 4 KiB packets must advertise at least 67 credits, because up to 3 credits can be held back and the largest packet needs 64. A class that advertises 0 carries no packets. CREDIT_ADV takes effect at the next link-up, and software must not lower it below the class's CREDIT_HELD value while the link is down.
 
@@ -448,25 +448,31 @@ Bits     Field     Content
 127:96   CHECK     Bitwise complement of bits 95:64
 =======  ========  =============================================================
 
-A word is a training word when its SYNC field matches and its CHECK field is the complement of bits 95:64. As an example, lane 3 with WCOUNT 9, width x16, DEPTH 256, RESEED 1 and LIVE 1 sends 0xFFFE2EDC0001D123B4E21D876A39C5F0.
+A word is a training word when its SYNC field matches and its CHECK field is the complement of bits 95:64. A receiver reads DEPTH code 3 as 64. As an example, lane 3 with WCOUNT 9, width x16, DEPTH 256, RESEED 1 and LIVE 1 sends 0xFFFE2EDC0001D123B4E21D876A39C5F0.
 
 5.4 Wire-word count and alignment
 ---------------------------------
 
 Each transmitter keeps a 5-bit wire-word count that advances in every strobe cycle and runs freely from core reset. Every training word carries the count of the word slot in which it is sent, on whichever lane.
 
-A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. It then deskews the lanes against each other, by up to 8 words, by matching their WCOUNT values, and it keeps its own word count from then on. A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. A lane whose training words carry another lane number never aligns. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
+A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns. phy_rx_lane_up low clears the alignment and deskew of its lane.
+
+The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed. Delays never shrink while any lane stays deskewed. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
+
+A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
+
+A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane and none of them is a training word. Any other flit is dropped and counted in no register. While lane 0 is not ready, no flit is framed at all.
 
 5.5 Training sequence
 ---------------------
 
-Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler.
+Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. The start of flits, and the transmit width while no flits run, also change only at a sequence boundary where no flit is partly sent. A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler.
 
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
-1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field.
+1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
 2. The training of an end is complete when its receiver has aligned and deskewed lanes 0 to Wp-1, the far end's LIVE equals its own, and it has sent at least 64 further training sequences since both became true. The end then starts its first flit at the next sequence boundary on every lane.
-3. The receiver takes the word slot after a training word on lane 0 as the start of a flit. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
+3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time, and the 64 sequences (512 word slots) give the far receiver ample time to align. If the far receiver has still not aligned, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
@@ -526,7 +532,7 @@ IDLE_ENTRY
 
 When TRAIN completes, the end enters INIT with fresh state: N = U = 0 at the transmitter, R = H = 0 at the receiver (ACK = 0x3FF), empty replay and reorder buffers, and credits set up as in section 4.4. The receiver processes flits from entry to INIT on.
 
-In INIT each end sends the CREDIT of every class. Once it has heard a CREDIT of every class of the far end, it sends INIT_DONE with argument 0, and it repeats it every RETRY_TIMEOUT cycles while it stays in INIT. An end enters ACTIVE when it has heard every class and has received INIT_DONE with either argument. An end in ACTIVE answers every trusted INIT_DONE with argument 0 by sending INIT_DONE with argument 1, which is never answered. An end that lost its partner's only INIT_DONE therefore still gets one. Data flits are sent only from ACTIVE on.
+In INIT each end sends the CREDIT of every class. Once it has heard a CREDIT of every class of the far end, it sends INIT_DONE with argument 0, and it repeats it RETRY_TIMEOUT cycles after each time it is stamped while it stays in INIT. An end enters ACTIVE when it has heard every class and has received INIT_DONE with either argument. An end in ACTIVE answers every trusted INIT_DONE with argument 0 by sending INIT_DONE with argument 1, which is never answered. An INIT_DONE with argument 0 that arrives in INIT is answered in the same way once the end is ACTIVE. An end that lost its partner's only INIT_DONE therefore still gets one. Data flits are sent only from ACTIVE on.
 
 7 Retry and reorder
 ===================
@@ -541,11 +547,13 @@ Sequence numbers are 10 bits and wrap. Every comparison is made as a distance d(
 
 The transmitter keeps N, the sequence number of the next new data flit, and U, the oldest sequence number not yet acknowledged. The replay buffer holds the flits U to N-1. A new data flit may be issued only while d(N, U) is below the window. It takes SEQ = N, its payload is stored at N, and N advances. The SEQ of a null flit is one above the SEQ of the last new data flit placed on the wire, in wire order, or 0 if there has been none since link-up. A replayed flit keeps its SEQ and payload and gets the header fields of the moment it goes onto the wire.
 
-A trusted header from the far end is processed ACK first, then MSG. An ACK value a is valid when d(a + 1, U) is at most d(N, U). It then sets U = a + 1 and frees the entries below. An invalid ACK is ignored and raises the PROTOCOL interrupt. The transmitter keeps no acknowledgement timer.
+A trusted header from the far end is processed ACK first, then MSG. An ACK value a is valid when d(a + 1, U) is at most d(N, U). It then sets U = a + 1 and frees the entries below. An invalid ACK is ignored and raises the PROTOCOL interrupt, and the MSG of its header is still processed. The transmitter keeps no acknowledgement timer.
 
-A selective RETRY with offset o asks for s = a + 1 + o, where a is the ACK of the same header. If d(s, U) is below d(N, U), s is put in the selective queue unless it is already queued. Otherwise the request is ignored. The selective queue holds 8 requests, and a request that finds it full is dropped, because the receiver's timer repeats it. A go-back RETRY starts a walk at U that resends every entry up to N-1, and a go-back received during a walk restarts it at U.
+A selective RETRY with offset o asks for s = a + 1 + o, where a is the ACK of the same header, valid or not. If d(s, U) is below d(N, U), s is put in the selective queue. Otherwise the request is ignored. The selective queue holds 8 requests, and a request that finds it full is dropped, because the receiver's timer repeats it. A go-back RETRY starts a walk at U that resends every entry up to the N - 1 of the moment it arrives, and a go-back received during a walk restarts it at U. A go-back and a retrain both empty the selective queue.
 
-Replays go before new flits. The selective queue is served in arrival order ahead of the walk. A walk skips entries that an ACK has freed while it runs. A replay read from the buffer in the same cycle as an ACK frees its entry may still be sent, and the receiver then discards it as a duplicate. After a retrain the transmitter starts a walk at U (section 10.2).
+A selective request is merged, and adds nothing, when s is already queued or the running walk has not yet read it. A request for an entry that has already been read for replay and is waiting to be sent is queued again, so that entry is sent twice.
+
+Replays go before new flits. The selective queue is served in arrival order ahead of the walk. A queued request and a walk both skip entries that an ACK has freed meanwhile. A replay read from the buffer in the same cycle as an ACK frees its entry may still be sent, and the receiver then discards it as a duplicate. After a retrain the transmitter starts a walk at U (section 10.2).
 
 7.3 Receiver
 ------------
@@ -565,9 +573,9 @@ h <= d < DEPTH     New. The sequences H to s-1 become missing (section 7.4), s
 DEPTH <= d < 512   Cannot be stored: discarded, and a go-back is requested
 =================  =============================================================
 
-A trusted null header with SEQ n and d = d(n, R) makes the sequences H to n-1 missing and sets H = n when d is above h and at most DEPTH. A null with d above DEPTH is ignored. A flit that fails its CRC check or is uncorrectable is discarded and counted, and its header is never used. Losses are therefore found only from the sequence numbers of later trusted headers.
+A trusted null header with SEQ n and d = d(n, R) makes the sequences H to n-1 missing and sets H = n when d is above h and at most DEPTH. A null with d above DEPTH is ignored. A flit that fails its CRC check or is uncorrectable is discarded and counted, and its header is never used. Losses are therefore found only from the sequence numbers of later trusted headers. The header of every trusted flit is processed as in section 7.2, including duplicates and data flits beyond the window.
 
-The flit at R is released as soon as it is present and the RX stream logic can take it, and R then advances. Release runs at up to one flit per cycle. A flit that arrives at R while the buffer is empty and the stream logic is ready bypasses the buffer. A stall of rx_tready stops release, so the ACK stops and the far transmitter stops at its window, with no replay.
+The flit at R is released as soon as it is present and the RX stream logic can take it, and R then advances. Release runs at up to one flit per cycle. A released flit is covered by the ACK and, unless the link goes down, always reaches the RX stream. A flit counts as stored from its sequence check on, including while it waits to be written, so a copy that arrives meanwhile is a duplicate. A flit that arrives at R bypasses the buffer only when no other flit is stored or waiting to be written, no release read is in flight and the stream logic is ready, so the bypass never changes the release order. A stall of rx_tready stops release, so the ACK stops and the far transmitter stops at its window, with no replay.
 
 7.4 Holes, retry requests and go-back
 -------------------------------------
@@ -576,32 +584,35 @@ When a trusted header makes g new sequences missing and the tracked holes plus g
 
 A selective request is stamped once. The hole's timer starts at RETRY_TIMEOUT when the request is passed to the header stamp. When the timer expires and the hole is still missing, a second selective request is queued, and the timer restarts when that request is passed on. When the second timer expires and the hole is still missing, the receiver requests a go-back. A request whose sequence is no longer missing when its turn to be stamped comes is dropped.
 
-A go-back request is stamped once, as RETRY with g = 1. When it is requested, every tracked hole becomes untracked and its pending requests are dropped. H and the stored flits are kept, so the flits resent by the walk fill the missing sequences and the others are discarded as duplicates. Later gaps above H are tracked again as usual.
+A go-back request is stamped once, as RETRY with g = 1. Another go-back trigger while it waits to be stamped is merged with it. When it is requested, every tracked hole becomes untracked and its pending requests are dropped. H and the stored flits are kept, so the flits resent by the walk fill the missing sequences and the others are discarded as duplicates. Later gaps above H are tracked again as usual.
 
 The go-back timer runs while any sequence below H is missing. It is held at GOBACK_TIMEOUT while nothing is missing, and it is loaded again whenever R advances, a missing sequence is filled or a go-back is requested. When it expires, the receiver requests a go-back. This covers a lost go-back request and a flit lost again during a walk, whether or not its sequence is tracked. A hole filled in the cycle in which its timer expires counts as filled.
 
 7.5 Header stamping
 -------------------
 
-Every wire flit carries ACK = R - 1 at the moment it is stamped, so ACK values on the wire never decrease. The MSG of each wire flit is chosen by the first rule in the table below that applies.
+Every wire flit carries ACK = R - 1 as R stood in the cycle before the flit is stamped, so ACK values on the wire never decrease. The MSG of each wire flit is chosen by the first rule in the table below that applies.
 
 ========  ======================================================================
 Priority  Message
 ========  ======================================================================
 1         WIDTH_SWITCH, in each of the 31 wire flits of a countdown, except
           that one of them may carry a pending RETRY instead
-2         CREDIT of the class whose turn it is, when needed to keep every class
-          within 16 consecutive wire flits outside a countdown
-3         CREDIT of every class in turn, in the first CLASSES wire flits after
-          entry to INIT, WAKE completion or RETRAIN completion
+2         CREDIT of the class stamped least recently, once that class has gone
+          15 counted headers without a CREDIT
+3         CREDIT of every class, least recently stamped first, in the first
+          CLASSES wire flits after entry to INIT, WAKE completion or RETRAIN
+          completion
 4         RETRY, oldest request first
 5         CONTROL, including RETRAIN, in the order the requests arose
 6         CREDIT of the lowest class whose value has changed since it was last
           sent
-7         CREDIT of the next class in rotation
+7         CREDIT of the class stamped least recently
 ========  ======================================================================
 
-Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated every RETRY_TIMEOUT cycles until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received. IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
+Counted headers are the wire flits outside a countdown, so rule 2 puts every class into any 16 consecutive counted headers. When the first flit after training is stamped, the classes count as stamped in the order 0 to CLASSES-1 just before it, so rule 3 starts with class 0.
+
+Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated RETRY_TIMEOUT cycles after each time it is stamped until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received. IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
 
 8 Width changes
 ===============
@@ -650,11 +661,11 @@ An end requests idle when IDLE_EN is 1, it is ACTIVE, and for IDLE_TIME consecut
 - tx_wake is low, and no CREDIT value has changed since it was last sent.
 - No width change is in progress.
 
-The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered.
+The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits.
 
-The responder answers IDLE_ACK when its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
+The responder checks its conditions after processing the ACK of the header that carries IDLE_REQ. It answers IDLE_ACK when it is ACTIVE, the SEQ of that null flit equals its R, its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK. A responder already in IDLE_ENTRY answers a repeated IDLE_REQ with IDLE_ACK again. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
 
-Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats.
+Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats.
 
 9.2 Sleep
 ---------
@@ -707,14 +718,27 @@ During the training sequence LIVE is 1. A far end whose words show LIVE = 0 has 
 10.3 Link-down
 --------------
 
-A link-down happens on a training timeout in RETRAIN or WAKE, on far-end training words with LIVE = 0 while the end's own state is live, on a receive framing error, and when LINK_EN is written to 0 outside DISABLED and TRAIN. The end then:
+A link-down happens on a training timeout in RETRAIN or WAKE, on far-end training words with LIVE = 0 while the end's own state is live, on a receive framing error, and when LINK_EN is written to 0 outside DISABLED and TRAIN. The end raises the LINK_DOWN interrupt, counts the event in LINK_DOWNS, and returns to TRAIN with LIVE = 0 if LINK_EN is 1, or stays in DISABLED. Each part of the end then holds the state listed in the table below until the next entry to INIT.
 
-- Raises the LINK_DOWN interrupt and counts the event in LINK_DOWNS.
-- Empties the replay buffer, the selective queue and the reorder buffer, and resets N, U, R and H to 0 and the hole tracker and timers.
-- Resets the consumed counts, limits and returned counts of every class, and keeps the held counts.
-- Clears the packer's parser, drops any slot not yet placed in a flit, and discards TX stream slots up to the next tx_tsop (section 4.2).
-- Sends an abort beat on the RX stream if a packet was delivered in part (section 2.3).
-- Returns to TRAIN with LIVE = 0 if LINK_EN is 1, or stays in DISABLED.
+================  ==============================================================
+Part              State after a link-down
+================  ==============================================================
+Packer            Parser cleared. Every slot it holds, placed in a flit or not,
+                  is dropped, and TX stream slots are discarded up to the next
+                  tx_tsop (section 4.2). A fatal framing error is cleared.
+Transmit flits    Flits not yet on the wire are dropped, and the SEQ of null
+                  flits starts again at 0
+Replay            Replay buffer, selective queue and walk emptied, N = U = 0,
+                  and far headers ignored
+Header stamp      Pending RETRY and CONTROL requests dropped, and the CREDIT
+                  order restarts as after a reset (section 7.5)
+Credits           Consumed counts, limits and returned counts reset, held
+                  counts kept, CREDIT messages ignored, and tx_credits at zero
+Receiver          Reorder buffer, hole tracker and both timers emptied, and
+                  R = H = 0 (ACK 0x3FF)
+RX stream         Beats already formed are delivered, followed by an abort
+                  beat if a packet is open (section 2.3)
+================  ==============================================================
 
 Every packet accepted on the TX stream and not yet acknowledged at the link-down is lost, and the transaction layers must recover it. A training timeout in TRAIN is not a link-down, because there is no state to lose. It raises TRAIN_TIMEOUT and restarts training.
 
@@ -800,7 +824,7 @@ CMD       1      CNT_CLEAR    Clear every event and activity counter in the same
                               cycle
 ========  =====  ===========  ==================================================
 
-The configuration registers are listed in the table below. Timers count core clock cycles, and a new value is used from the next time the timer is loaded.
+The configuration registers are listed in the table below. Timers count core clock cycles, and a new value is used from the next time the timer is loaded. A field for which 0 acts as 1 still reads back the value written.
 
 ==============  =====  =========================================================
 Register        Bits   Meaning
@@ -808,7 +832,9 @@ Register        Bits   Meaning
 CREDIT_ADVc     9:0    Credits advertised for class c, 0 to 1,020. A write above
                        1,020 stores 1,020. Used at the next link-up.
 RETRY_TIMEOUT   15:0   Hole timer (section 7.4) and CONTROL repeat interval
-                       (section 7.5). 0 acts as 1.
+                       (section 7.5). 0 acts as 1. It must exceed the round
+                       trip of a CONTROL request and its answer, or answers
+                       are sent twice.
 GOBACK_TIMEOUT  15:0   Go-back timer (section 7.4). 0 acts as 1. It must exceed
                        twice RETRY_TIMEOUT plus the retry loop, or go-backs
                        preempt selective retries.
@@ -834,9 +860,11 @@ The status fields are listed in the table below. Width codes are those of sectio
 Register      Bits   Field       Meaning
 ============  =====  ==========  ================================================
 LINK_STATUS   2:0    LINK_STATE  State code of section 6.1
-LINK_STATUS   6:4    TX_WIDTH    Current transmit width
-LINK_STATUS   10:8   RX_WIDTH    Current receive width
-LINK_STATUS   13:12  PEER_DEPTH  DEPTH code from the far end's training words
+LINK_STATUS   6:4    TX_WIDTH    Current transmit width, 0 in DISABLED and TRAIN
+LINK_STATUS   10:8   RX_WIDTH    Far end's width, from its first flit up to a
+                                 link-down
+LINK_STATUS   13:12  PEER_DEPTH  DEPTH code of the far end's last training word
+                                 before its first flit
 LINK_STATUS   16     TX_FATAL    The packer stopped on a fatal framing error
 LINK_STATUS   17     WIDTH_BUSY  A width change of the transmitter is in progress
 SWITCH_SEQ    9:0    TX_SWITCH   SEQ of the last switch flit sent
@@ -865,10 +893,12 @@ Bit  Name            Event
 6    TX_FRAMING      A fatal framing error on the TX stream
 7    RX_FRAMING      A framing error in released flits
 8    PROTOCOL        Invalid ACK, CREDIT above the limit, data flit beyond the
-                     reorder window, or a credit release above the held count
+                     reorder window, credit release above the held count, or
+                     held count above the advertised total (section 4.4)
 9    UNCORRECTABLE   An uncorrectable flit
 10   CRC_FAIL        A flit failed its CRC check or was uncorrectable
-11   GO_BACK         A go-back walk started at this transmitter
+11   GO_BACK         A go-back walk started at this transmitter, also one with
+                     nothing left to resend
 12   IDLE_ENTER      SLEEP reached
 13   IDLE_EXIT       WAKE completed
 ===  ==============  ===========================================================
@@ -882,14 +912,16 @@ Event counters are 32 bits and saturate at 0xFFFFFFFF. Each one is cleared by a 
 Addr   Name            Counts
 =====  ==============  =============================================================
 0x200  FLITS_TX        Data flits put on the wire, new and replayed
-0x204  FLITS_RX        Data flits that passed their CRC check, duplicates included
-0x208  CORRECTED       Corrected symbols, one per corrected codeword, 0 to 2 per flit
+0x204  FLITS_RX        Data flits that passed their CRC check, duplicates and flits
+                       beyond the reorder window included
+0x208  CORRECTED       Corrected symbols, one per corrected codeword, 0 to 2 per flit,
+                       uncorrectable flits included
 0x20C  UNCORRECTABLE   Flits with at least one uncorrectable codeword
 0x210  CRC_FAIL        Flits discarded as untrusted: failed CRC check or uncorrectable
 0x214  DUPLICATE       Data flits discarded as duplicates
 0x218  REPLAYED        Data flits put on the wire as replays
 0x21C  GO_BACK         Go-back walks started by this transmitter, including those
-                       after a retrain
+                       after a retrain and those with nothing left to resend
 0x220  RETRAINS        Retrains entered
 0x224  RETRY_REQ       RETRY messages stamped by this end, selective and go-back
 0x228  NULLS_TX        Null flits put on the wire
@@ -928,7 +960,7 @@ Counters of banks that do not exist read zero. Stated power figures are each act
 
 Each clock domain has its own reset. Both resets assert asynchronously and release on a clean edge of their own clock, and every flop of the block resets synchronously to that released signal. The core domain leaves reset in the second core_clk cycle after core_rst_n rises.
 
-A core reset alone returns every core register, counter and piece of link state to its reset value. While it lasts, tx_tready, rx_tvalid, phy_tx_lane_en, phy_rx_lane_en, phy_wake_req, irq and tx_credits are low, the PHY inputs, rx_credit_release and tx_wake are ignored, and every APB access completes with apb_pslverr high, reads zero and has no effect. The far end sees the lanes stop, starts a retrain, finds LIVE = 0 in this end's training words and takes its link down. A far end that is asleep finds LIVE = 0 when it next wakes. The held credit counts are cleared, so the transaction layer of this end must discard the packets it still holds from the link (section 4.4). In the first core cycle after the reset ends the registers accept APB accesses, and with LINK_EN at its reset value of 1 the link starts training. The TX stream accepts nothing until the link reaches ACTIVE.
+A core reset alone returns every core register, counter and piece of link state to its reset value. While it lasts, tx_tready, rx_tvalid, phy_tx_lane_en, phy_rx_lane_en, phy_wake_req, irq and tx_credits are low, the PHY inputs, rx_credit_release and tx_wake are ignored, and every APB access completes with apb_pslverr high, reads zero and has no effect. The far end sees the lanes stop, starts a retrain, finds LIVE = 0 in this end's training words and takes its link down. A far end that is asleep finds LIVE = 0 when it next wakes. The held credit counts are cleared, so the transaction layer of this end must discard the packets it still holds from the link (section 4.4). In the first core cycle after the reset ends the registers accept APB accesses, so an access that starts then completes normally, with extra wait states. With LINK_EN at its reset value of 1 the link starts training. The TX stream accepts nothing until the link reaches ACTIVE.
 
 An APB reset alone resets the APB slave and its side of the clock crossing and leaves the link and every register unchanged. An access in flight is abandoned. A write whose request had already reached the core domain takes effect, and one that had not does not, so software must read back a register written across an APB reset. apb_pready is low during the reset, and an access that starts in the first APB cycle after it ends completes normally.
 
@@ -947,18 +979,24 @@ Replay bank               New-flit write and replay read in     The read goes fi
                                                                 banks proceed together.
 Replay entry              ACK frees an entry that a replay is   The replay may still be sent, and
                           reading                               the receiver discards it
-Replay walk               Selective request for an entry that   The entry may be sent twice.
-                          the walk will also send               Order free.
+Replay walk               Selective request for an entry that   Merged, and the walk sends the
+                          the walk has not yet read             entry once
+Replay read               Selective request for an entry        Queued again, and the entry is
+                          already read and waiting to be sent   sent twice
 Reorder half              Write and release read in the same    The release goes first and the
                           half                                  write waits in a one-entry skid,
                                                                 with no visible effect
 Reorder entry             A flit arrives for a stored sequence  The stored copy is kept and the
                                                                 arrival is a duplicate
 MSG field                 Several messages due                  Priority of section 7.5
-Header                    ACK and RETRY in one header           ACK is processed first
+Header                    ACK and RETRY in one header           ACK is processed first, and the
+                                                                RETRY is processed even if the
+                                                                ACK is invalid
 Hole                      Fill and timer expiry                 The fill wins, and no request is
                                                                 sent
 Hole tracker              Fill and go-back request              The go-back is still sent
+Go-back request           Second trigger before the first is    Merged, one RETRY is sent
+                          stamped
 INT_STATUS bit            Hardware set and software clear       The bit stays set
 Counter                   Increment and clear (write or         The counter is zero afterwards,
                           CNT_CLEAR)                            and that cycle's event is lost
@@ -1002,3 +1040,25 @@ Other limits of this version are as follows:
 - Each codeword corrects one symbol. There is no spare-lane repair, so a dead lane inside the trained width leads to a link-down.
 - Packets accepted on the TX stream and not acknowledged when the link goes down are lost.
 - Both ends must be built with the same LANES and CLASSES.
+
+15 Status of this version
+=========================
+
+The link states DISABLED, TRAIN, INIT, ACTIVE and RETRAIN are built, with every retrain trigger of section 10.1 in INIT and ACTIVE and every link-down of section 10.3 outside WAKE. The features listed in the table below are specified and not yet built. Until they are, the registers and interrupts named read zero or are never set.
+
+================  ========  ====================================================
+Feature           Sections  Behavior of this version
+================  ========  ====================================================
+Width changes     8         The transmit width is SW_WIDTH, clamped as in
+                            section 11.3 and taken at each entry to TRAIN.
+                            AUTO_WIDTH, WIDTH_THRESH and later SW_WIDTH writes
+                            have no effect, and WIDTH_REQ, WIDTH_GRANT and
+                            WIDTH_SWITCH are never sent. SWITCH_SEQ and
+                            WIDTH_BUSY read zero, and WIDTH_CHANGE and
+                            WIDTH_FAIL are never set.
+Low-power idle    9         IDLE_ENTRY, SLEEP and WAKE are never entered.
+                            IDLE_EN, IDLE_TIME, tx_wake and phy_wake_det are
+                            ignored, IDLE_REQ is neither sent nor answered, and
+                            IDLE_ENTER and IDLE_EXIT are never set.
+Status fields     11.4      RX_SEQ.HIGH and CREDIT_HELDc read zero
+================  ========  ====================================================

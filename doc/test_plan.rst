@@ -12,11 +12,11 @@ Only the hardest units get a testbench of their own. The rest of the design is v
 2 Unit testbenches
 ==================
 
-The unit testbenches are listed in the table below. "Written" means that the test file exists in the repository.
+The unit testbenches are listed in the table below. "Written" means that the test file exists in the repository, and the remark names what it leaves out.
 
-========================  ========================  ==============================================  ==============
+========================  ========================  ==============================================  ==================
 Unit                      Testbench folder          Checks                                          Status
-========================  ========================  ==============================================  ==============
+========================  ========================  ==============================================  ==================
 Package and tables        dv/unit/pkg               CRC against a bitwise Python CRC, RS parity     Written
                                                     and syndromes against galois, GF(2^8)
                                                     products, null flits and late-stamp columns,
@@ -24,101 +24,129 @@ Package and tables        dv/unit/pkg               CRC against a bitwise Python
 Wrappers                  dv/unit/common            RAM wrapper with sleep and access checks,       Written
                                                     synchronizer, reset synchronizer, clock gate
 TX slot packer            dv/unit/tx_packer         Packing against a Python packer, close rule,    Written
-                                                    credit gate, framing errors, resynchronization
-                                                    after link-down, full rate with 64-byte
-                                                    packets
-Credit manager            dv/unit/credit_mgr        Counters at their limits, modulo-256 wrap,      Not built yet
-                                                    initial grant with held credits, protocol
-                                                    errors
+                                                    credit gate, starved class, framing errors,
+                                                    resynchronization after link-down, full rate
+                                                    with 64-byte packets
+Credit manager            dv/unit/credit_mgr        Grant and returns against a model, held         Written
+                                                    credits across link-down, protocol errors,
+                                                    one and four classes
+CRC pipe                  dv/unit/jj_crc_pipe       Random spans against the bitwise CRC            Written
 Flit builder              dv/unit/jj_flit_builder   CRC against the bitwise CRC and parity against  Written
                                                     reedsolo and galois for random and corner
                                                     flits, replay priority, full rate
-Message scheduler         dv/unit/jj_msg_sched      Priority, rotation bound, countdown with one    Not built yet
-                                                    RETRY, ACK order
-Replay and retry          dv/unit/replay            Window, ACK wrap and stale ACKs, selective      Written
-                                                    queue, go-back walk with ACKs, bank collisions
-                                                    and sleep
+Message scheduler         dv/unit/jj_msg_sched      Priority, 16-header CREDIT bound, CREDIT        Written
+                                                    burst, RETRY and CONTROL floods, countdown
+                                                    with one RETRY, reset in traffic, one to four
+                                                    classes
+Replay and retry          dv/unit/replay            Window at every far DEPTH, ACK wrap and stale   Written
+                                                    ACKs, selective wrap and merging, queue
+                                                    overflow, go-back walk with ACKs, bank
+                                                    collisions and sleep, reset in traffic
 Lane transmit             dv/unit/lane_tx           Striping at every width, scrambler, training    Written
-                                                    words, fall-through latency, late stamp
-Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Not built yet
-                                                    every width, returning lanes beside live ones
-FEC decoder               dv/unit/jj_fec_dec        No error, one symbol error at every position    Not built yet
+                                                    words below the width, fall-through latency,
+                                                    late stamp
+Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Written
+                                                    every width, returning lanes beside live ones,
+                                                    faulty and lost lanes, latency, loopback from
+                                                    lane transmit
+FEC decoder               dv/unit/jj_fec_dec        No error, one symbol error at every position    Written
                                                     of each codeword, two or more errors, clean-
-                                                    null bypass, against galois and reedsolo
+                                                    null bypass, reset in traffic, against galois
+                                                    and reedsolo
 RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, duplicates, sequence   Written
                                                     wrap, long stalls, reorder full, reset in mid-
                                                     traffic, against a Python receiver model
-RX unpacker               dv/unit/rx_unpack         Descriptor chains, spanning packets, pad code,  Not built yet
-                                                    abort beat, backpressure
-Power manager, registers  dv/unit/ctrl              Link state machine, APB access, clock           Not built yet
-                                                    crossing, W1C and counter rules
-========================  ========================  ==============================================  ==============
+RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
+                                                    after link-down, invalid descriptor
+Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written, no width
+                                                    training timeout, far end with fresh state,     or idle cases
+                                                    retrain request, triggers and timeout, reset
+Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
+                                                    interrupts, counters, core and APB reset
+                                                    alone, generated files up to date
+========================  ========================  ==============================================  ==================
 
 3 Top-level tests
 =================
 
-The top-level tests are listed in the table below. Each one runs in the two-instance testbench, which is not built yet.
+The top-level tests are listed in the table below. They run in the two-instance testbench in dv/top, which is written. Tests marked "long" are meant to run outside CI. An expected failure stays in the suite, marked with its reason, until the design is fixed.
 
-================  ============================================================  ==============
-Test              Stimulus and checks                                           Status
-================  ============================================================  ==============
-bringup           Two instances from random initial state at every width from   Not built yet
-                  x2 to LANES, checking link state, widths and peer DEPTH
-traffic           Packets of 64 bytes to 4 KiB in every class, both             Not built yet
-                  directions, every width, random backpressure, scoreboard of
-                  exactly-once in-order delivery
-fec_correctable   Random correctable symbol errors, with CORRECTED and          Not built yet
-                  UNCORRECTABLE checked against the channel model
-light_load        Sparse packets with null flits between them, latency per      Not built yet
-                  packet
-bubbles           tvalid bubbles inside large packets at light load (R1)        Not built yet
-rx_stall          rx_tready low for long periods, with no replay counted and    Not built yet
-                  no loss (R4)
-single_class      All traffic in one class at full rate (R7)                    Not built yet
-starved_class     A blocked class behind a complete packet of another (S1)      Not built yet
-mixed_depth       Builds of DEPTH 64 and 256 back to back under RX stalls       Not built yet
-                  (R10)
-go_back           Forced bursts of five losses, with a resent flit and a go-    Not built yet
-                  back request lost again (S2)
-width             Every width step under full and light load, with skewed       Not built yet
-                  returning lanes and corrupted countdown headers, and the
-                  longest TX stream stall measured (R3, R5)
-idle              Idle entry and exit with an exhausted class released late, a  Not built yet
-                  corrupted last closing flit, data offered during the
-                  handshake, a corrupted IDLE_ACK and crossing requests (R2,
-                  S4, S6)
-retrain           CRC error bursts, a lane-down event and a silent far end,     Not built yet
-                  with the link-layer state kept
-reset             Core reset of one end and APB reset alone in mid-traffic and  Not built yet
-                  in mid-packet, with an access in the first cycle after each,
-                  checking abort beats and held credits (S3, S5)
-registers         Reset value, access type and effect of every register,        Not built yet
-                  counter clear against increment, interrupt set against clear
-================  ============================================================  ==============
+=========================  ============================================================  ==================
+Test                       Stimulus and checks                                           Status
+=========================  ============================================================  ==================
+bringup                    Two instances from random initial state at every width from   Written
+                           x2 to LANES and at mixed widths, checking link state, widths
+                           and peer DEPTH (also bringup_mixed_widths)
+traffic                    Packets of 64 bytes to 4 KiB in every class, both             Written
+                           directions, at x16, x8, x4 and x2, random backpressure,
+                           scoreboard of exactly-once in-order delivery
+build_range                bringup and traffic at LANES 4 and 8, DEPTH 128 against 64    Written, long
+                           and CLASSES 1 to 3
+fec_correctable            Random correctable symbol errors, with CORRECTED and          Written
+                           UNCORRECTABLE checked against the channel model
+light_load                 Sparse packets with null flits between them                   Written
+bubbles                    tvalid bubbles inside large packets at light load (R1)        Written
+rx_stall                   rx_tready low for long periods, with no replay counted and    Written
+                           no loss (R4)
+single_class               All traffic in one class at full rate (R7)                    Written
+credit_release_next_cycle  Credits released in the cycle after delivery                  Written, expected
+                                                                                         failure
+skew_offsets               Lane skew of 0 to 8 words and random bit offsets at           Written
+                           bring-up
+lossy                      Burst errors beyond correction, every packet recovered by     Written, long
+                           replay
+lane_down                  One lane lost for 200 cycles in mid-traffic, retrain without  Written, long
+                           a link-down
+mixed_depth                Builds of DEPTH 64 and 256 back to back under RX stalls       Written
+                           (R10)
+reset_alone                Core reset and APB reset of either end alone in mid-traffic,  Written, core
+                           with an access in the first cycle after each, checking        resets expected
+                           ports in reset, abort beats and held credits (S3, S5)         failures
+core_reset_one_end         Core reset of one end after bring-up, far end taken down      Written
+                           through a retrain, both ends up again with traffic
+starved_class              A blocked class behind a complete packet of another (S1)      Not built yet
+go_back                    Forced bursts of five losses, with a resent flit and a go-    Not built yet
+                           back request lost again (S2)
+width                      Every width step under full and light load, with skewed       Not built yet
+                           returning lanes and corrupted countdown headers, and the
+                           longest TX stream stall measured (R3, R5)
+idle                       Idle entry and exit with an exhausted class released late, a  Not built yet
+                           corrupted last closing flit, data offered during the
+                           handshake, a corrupted IDLE_ACK and crossing requests (R2,
+                           S4, S6)
+retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
+                           state kept
+registers                  Reset value, access type and effect of every register in the  Not built yet
+                           running link, counter clear against increment, interrupt set
+                           against clear
+=========================  ============================================================  ==================
+
+The width and idle tests wait for those features (Juja-DLL Interface Specification, section 15). The register rules are checked on the register block alone by the registers unit test.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
-===  ============================================  ========================================
-ID   Corner case                                   Test
-===  ============================================  ========================================
-C1   A retransmitted flit is itself corrupted      go_back, and a directed case in
+===  ============================================  ========================================  =============
+ID   Corner case                                   Test                                      Status
+===  ============================================  ========================================  =============
+C1   A retransmitted flit is itself corrupted      go_back, and a directed case in           Not built yet
                                                    fec_correctable
-C2   The only ACK-carrying flit is lost while the  rx_stall, with the last header before
+C2   The only ACK-carrying flit is lost while the  rx_stall, with the last header before     Not built yet
      sender sits at window full                    the stall ends lost
-C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence
-     retry                                         1023
-C4   A width change is requested while a go-back   width, with a forced go-back
+C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence   Unit test only
+     retry                                         1023. The retry controller unit test
+                                                   selective_wrap covers the transmitter.
+C4   A width change is requested while a go-back   width, with a forced go-back              Not built yet
      walk runs
-C5   One end requests idle as the other asks for   idle, with a loss forced just before
+C5   One end requests idle as the other asks for   idle, with a loss forced just before      Not built yet
      a retry                                       IDLE_REQ
-===  ============================================  ========================================
+===  ============================================  ========================================  =============
 
-Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it.
+Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases, and no test reads them yet.
 
 4 Cover points
 ==============
 
-The functional cover points are listed in the table below. Line and branch coverage of the RTL is collected by make coverage, with a goal of 90% and a written reason for every exclusion.
+The functional cover points are listed in the table below. Line and branch coverage of the RTL is collected by make coverage, with a goal of 90% and a written reason for every exclusion. Neither the cover points nor make coverage are built yet.
 
 ======================  ================================================================
 Cover point             Bins
@@ -136,7 +164,8 @@ Packing                 Packet spanning 2 to 18 flits, pad code at each slot, fo
                         descriptors in one flit, close on missing credits
 Reorder                 Bypass, store, release of an even and odd pair, skid in use,
                         write to both halves in one cycle
-Replay                  Bank collision, walk skipping freed entries, queue full
+Replay                  Bank collision, walk skipping freed entries, queue full, request
+                        merged into the walk
 FEC                     Correction in each codeword, uncorrectable by each syndrome
                         case, miscorrection caught by the CRC
 Link states             Every state and every transition of the state table
@@ -150,14 +179,14 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value.
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. The latency and goodput figures are measured by the top-level tests measure_latency and measure_goodput and printed by a script in dv/top, and no make target calls them yet.
 
-===============  ====================================  ==========================  ==============
+===============  ====================================  ==========================  ==================
 Make target      Target                                Limit                       Status
-===============  ====================================  ==========================  ==============
-measure-latency  TX latency, x16, no gap pending       At most 12 cycles           Not built yet
-measure-latency  RX latency, x16, no gap pending       At most 16 cycles           Not built yet
-measure-goodput  Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Not built yet
+===============  ====================================  ==========================  ==================
+measure-latency  TX latency, x16, no gap pending       At most 12 cycles           Test written
+measure-latency  RX latency, x16, no gap pending       At most 16 cycles           Test written
+measure-goodput  Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Test written
                  4 KiB, RX never stalls
 measure-errors   Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Not built yet
 measure-errors   Flits sent per bad flit               Under 1.3                   Not built yet
@@ -166,9 +195,26 @@ measure-power    FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles 
                  5% load
 measure-width    TX stream stall during a width        At most 48 cycles           Not built yet
                  change under full load
-===============  ====================================  ==========================  ==============
+===============  ====================================  ==========================  ==================
 
 6 Runs
 ======
 
-CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (30 one-line faults across the units, each run against the test named in its table row). make synth and make pnr run for a release. Of these, make coverage, make formal, make mutants, make synth, make pnr and every measure target are not built yet.
+CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (30 one-line faults across the units, each run against the test named in its table row). make synth and make pnr run for a release.
+
+The state of each run is listed in the table below.
+
+==============  ==================================================================
+Run             State
+==============  ==================================================================
+make lint       Built, every shipped build
+make elab       Built, default build
+make test       Built, unit and top-level tests
+make model      Built, both models
+make regs       Built, checks that the generated register files are current
+make mutants    Built, with the table of faults drawn and every row pending
+make coverage   Not built yet
+make formal     Not built yet
+make synth      Built, unit by unit at the default build
+make pnr        Not built yet
+==============  ==================================================================
