@@ -376,7 +376,7 @@ A slot marked with tx_tsop that holds the pad code ends the beat. That slot and 
 - The descriptor is not valid.
 - tx_tsop is low for a slot that must hold a descriptor, or high for a slot inside a packet.
 
-The beat that holds the error is accepted and dropped as a whole. The packer then accepts nothing more, TX_FATAL is set in LINK_STATUS and the TX_FRAMING interrupt is raised. Packets placed before that beat are sent, and the link keeps running with null flits. The condition is cleared by a link-down, including one caused by writing LINK_EN to 0, and by a core reset.
+The beat that holds the error is accepted and dropped as a whole. The error is registered, so the beat after it may also be accepted, and it is dropped too. From the next cycle the packer accepts nothing more, TX_FATAL is set in LINK_STATUS and the TX_FRAMING interrupt is raised. Packets placed before that beat are sent, and the link keeps running with null flits. The condition is cleared by a link-down, including one caused by writing LINK_EN to 0, and by a core reset.
 
 After a core reset, a link-down or a write of LINK_EN to 0, the packer clears its parser and discards the slots of the TX stream up to the first slot with tx_tsop high, which it parses as a descriptor. Discarded slots consume no credits. This recovers framing when the transaction layer was part way through a packet.
 
@@ -603,7 +603,8 @@ Priority  Message
 3         CREDIT of every class, least recently stamped first, in the first
           CLASSES wire flits after entry to INIT, WAKE completion or RETRAIN
           completion
-4         RETRY, oldest request first
+4         RETRY, go-back before selective, and among selective requests the
+          lowest hole-table entry first
 5         CONTROL, including RETRAIN, in the order the requests arose
 6         CREDIT of the lowest class whose value has changed since it was last
           sent
