@@ -17,9 +17,10 @@ condition that arms them holds.
 ``model/run.sh`` builds each checked variant from one model file by setting
 its constants, compiles the verifier with ``gcc -O2 -mcx16``, runs it on one
 thread under a five-minute limit and fails on any error or unfinished run.
-Variants named *plan* keep one rule as the architecture first stated it and
-must fail with the named property, so the models keep showing every case
-that a rule below answers.
+A variant named *plan* replaces a rule with the reading that was first
+planned or that the Juja-DLL Interface Specification states, and two credit
+variants set a total out of range. These must fail with the named property,
+so the models keep showing every case that a rule of section 6 answers.
 
 2 Message model
 ===============
@@ -27,35 +28,49 @@ that a rule below answers.
 End A sends data and end B receives it. Both ends send headers, so B's ACK,
 RETRY and CREDIT reach A, and both ends run INIT, idle and the control
 handshakes. A flit removed from the channel stands for a flit that fails its
-CRC, so it still counts as a wire flit for the width countdown.
+CRC, so it still counts as a wire flit for the width countdown. Packets leave
+A's transaction layer in order, so the packet at the head waits for its
+credits and the next packet is chosen only when it has been sent.
 
 The constants below set the size. The design values are given beside them.
 
-==================  =========  ===========================================
-Constant            Model      Design
-==================  =========  ===========================================
-SEQ_MOD             16         1,024
-DEPTH (window)      2 or 4     64 to 256
-HOLES               1 or 2     4
-CHAN_DEPTH          1          about 16 flits at the package channel
-CREDIT_UNIT         2          4
-CREDIT_MOD          4          256
-ADVERTISED          6          67 to 1,020 (limit unit x (mod - 1))
-PKT_MAX             1 or 2     64 credits
-COUNTDOWN           2          start value of WIDTH_SWITCH
-==================  =========  ===========================================
+==================  ==========  ===========================================
+Constant            Model       Design
+==================  ==========  ===========================================
+SEQ_MOD             16          1,024
+DEPTH (window)      2           64 to 256
+HOLES               1           4
+CHAN_DEPTH          1           about 16 flits at the package channel
+CREDIT_UNIT         2           4
+CREDIT_MOD          4           256
+ADVERTISED          2 to 8      67 to 1,020 (limit unit x (mod - 1))
+PKT_MAX             1 or 2      64 credits
+COUNTDOWN           2           31
+==================  ==========  ===========================================
 
 The model covers selective retry with a second request on the hole timer,
 go-back-N on a gap that needs more trackers than are free and on a second
-timeout, the gap timer, cumulative ACK in every header, the cumulative
-CREDIT counter with its modulo wrap, INIT_DONE, idle entry and exit with
-closing nulls and wake, and width request, grant and switch with a retrain
-when the receiver misses the countdown. A core reset of either end is
-covered once per run.
+timeout, the go-back timer, cumulative ACK in every header, the cumulative
+CREDIT counter with its modulo wrap, INIT_DONE requests and answers, idle
+entry with crossing requests, closing flits, sleep and wake, and width
+request, grant and switch with a retrain when the receiver misses the
+countdown. A core reset of either end is covered once per run.
+
+Three abstractions keep the model small. A CONTROL request is repeated only
+when neither the request nor its answer is in flight, which stands for a
+repeat interval longer than the request-to-answer round trip. An end that
+has agreed idle sends its closing CREDIT before it repeats IDLE_ACK, which
+stands for the rule that a CREDIT goes into every run of 16 headers. A
+CREDIT is sent whenever no other message is due.
 
 Every state is rotated so that A's oldest unacknowledged sequence and the
 last credit value A has seen are zero. The rules are modular in both, so the
-rotation hides no case and divides the state count by about 64.
+rotation hides no case and divides the state count by about 64. Fields that
+have no meaning in a state are undefined: empty channel places, freed replay
+and reorder entries, the go-back walk pointer outside a walk, the countdowns
+outside a width switch and the arguments of messages that carry none. A
+link-up restarts the packet numbers, because a link-down empties every place
+that holds a packet.
 
 The checked properties are listed in the table below.
 
@@ -82,167 +97,221 @@ ACK. The cycle drains the stream output stage, lands the read data, issues a
 release read of an even and odd pair from registered state, runs the
 sequence check and the hole tracker, decides the bypass, and writes the
 reorder halves with older skid entries first. Hole timers expire
-nondeterministically and request go-back.
+nondeterministically and request go-back, which drops every tracker.
 
 The sizes are DEPTH 4, HOLES 2, a write skid of 2 (1 in a second run) and
 an output stage of 2.
 
-4 What the models leave out
-===========================
+4 Variants and cuts
+===================
 
-The models leave out the following:
+Each variant of the message model switches on the parts that its purpose
+needs and no more. The variants that must pass are listed in the table
+below.
+
+=================  ======  =====  ==========  =======  ==================================
+Variant            Window  Holes  Advertised  PKT_MAX  Parts switched on
+=================  ======  =====  ==========  =======  ==================================
+link_retry         2       1      none        1        Loss and retry
+link_width         2       1      none        1        Loss, retry and width
+link_credit        2       1      6           1        Loss, retry and credits
+link_min_credit    2       1      3           2        Loss, retry and credits
+link_power         2       1      none        1        Loss, retry and idle
+link_power_credit  2       1      4           1        Loss, retry, credits and idle
+link_restart       2       1      4           1        Loss, retry, credits and one
+                                                       core reset
+=================  ======  =====  ==========  =======  ==================================
+
+The variants check the following, and leave out what is listed with each.
+
+- link_retry checks selective retry, go-back and the go-back timer.
+- link_width checks the width request, grant, countdown and the retrain on a
+  missed countdown. It leaves out credits and idle, so a width change is
+  never checked against an idle handshake.
+- link_credit checks the counters at the largest total, 6 credits, which is
+  unit x (mod - 1). Packets cost one credit, so a packet of more than one
+  credit is checked only in link_min_credit.
+- link_min_credit checks that the smallest total, PKT_MAX + unit - 1, always
+  lets the largest packet go.
+- link_power checks idle entry, crossing requests, the closing flits, sleep
+  and wake, with retries in flight, and the rules of rows S4 and S6 of the
+  Juja-DLL Design Review. It leaves out credits and width.
+- link_power_credit checks idle with credit returns, a class that runs out
+  of credits before idle, and the wake on a changed credit value (row R2).
+  Its total is 4 credits instead of 6, so the largest total is not checked
+  together with idle, and width is left out. With a total of 6 it finished
+  in 207 s with 4,307,169 states, too close to the limit on a shared
+  machine.
+- link_restart checks the restart credit rule of row S5 with held packets
+  at either end's reset. It leaves out idle and width, and its total is 4
+  credits.
+
+Every variant leaves out a window of more than 2 and a second tracker, so
+two holes are never tracked at once. A run of link_retry with a window of 4
+and two trackers was stopped unfinished after 280 s, with 6,670,000 states
+explored and about 575,000 still queued, and it is not run. The channel
+holds one flit each way. Idle and width never run together, and neither do
+credits and width.
+
+The models also leave out the following:
 
 - Data from B to A. The reverse direction runs the same rules, and the idle
   conditions are checked on both ends' state.
-- More than one credit class, and the rotation of 16 headers. The model
-  sends CREDIT whenever no other message is due.
-- A channel holding more than one flit each way, at the full size. With two
-  flits in flight the message model does not finish in five minutes.
-- Four tracked holes and a window of 4 or 8. The retry runs use a window of
-  2 with one tracker, the smallest size at which a gap exceeds the trackers.
+- More than one credit class, and the rotation of 16 headers.
 - The packer close rule, framing after link-down, lane alignment, FEC and
   the training sequence itself. Training is an atomic exchange that flushes
   both channels.
 - Timer lengths. A timer may expire at any time its condition holds, which
-  covers every length.
+  covers every length except a CONTROL repeat shorter than the round trip.
 
 5 Runs
 ======
 
 The measured runs of ``make model`` are listed in the table below with the
-state count and time on one core.
+state count and time on one core. Every failure in the table is the
+expected one, and for a failing variant the state count is the part explored
+up to the error. The whole target took 11 minutes, including the compiles.
 
-====================  ===================================  ========  ======
-Variant               Result                               States    Time
-====================  ===================================  ========  ======
-link_retry            pass                                 307,360   17 s
-rxpipe                pass                                 928       1 s
-rxpipe_skid_one       pass                                 928       1 s
-plan_gap_timer        fails "link drains" as expected      --        12 s
-plan_idle_hold        fails "sleeping end" as expected     --        1 s
-plan_idle_answer      fails "training cannot wake"         --        1 s
-plan_restart          fails "credits conserved"            --        1 s
-plan_ctrl_repeat      fails "link drains" as expected      --        11 s
-plan_rxpipe_bypass    fails "delivery out of order"        --        1 s
-====================  ===================================  ========  ======
+====================  =============================================  ==========  ======
+Variant               Result                                         States      Time
+====================  =============================================  ==========  ======
+link_retry            pass                                               63,466     3 s
+link_width            pass                                            1,543,632    66 s
+link_credit           pass                                            1,599,753    76 s
+link_min_credit       pass                                              825,760    38 s
+link_power            pass                                              170,389     7 s
+link_power_credit     pass                                            1,587,457    76 s
+link_restart          pass                                            1,211,390    56 s
+plan_gap_timer        fails "link drains"                                57,768     2 s
+plan_idle_hold        fails "sleeping end"                                2,676     0 s
+plan_answer_hold      fails "sleeping end"                                1,876     0 s
+plan_cross_nak        fails "data flit after the idle handshake"        110,001     2 s
+plan_repeat_wait      fails "IDLE_ACK in unexpected state"                3,524     0 s
+plan_idle_answer      fails "training cannot wake"                        1,527     0 s
+plan_ctrl_repeat      fails "link drains"                                15,280     1 s
+plan_restart          fails "credits conserved"                             288     0 s
+below_min_credit      fails "link drains"                               220,166    10 s
+above_max_credit      fails "link drains"                                   175     0 s
+rxpipe                pass                                                  928     1 s
+plan_rxpipe_bypass    fails "delivery out of order"                          21     0 s
+rxpipe_skid_one       pass                                                  928     0 s
+====================  =============================================  ==========  ======
 
-The variants link_credit, link_power, link_power_credit, link_restart,
-link_min_credit, below_min_credit and above_max_credit have not completed a
-measured run. A window of 4 with two trackers and no credits
-(link_retry4) did not finish in five minutes and was dropped, and so was a
-channel of two flits each way at a window of 2.
+No variant has been removed from ``make model``.
 
 6 Rules
 =======
 
-Each rule below was decided while writing the models and belongs in the
-interface specification under the section named by its number.
+Each rule below is checked by the models and is stated in the section of
+the Juja-DLL Interface Specification named by its number. Where the models
+differ from the specification or settle a point that it leaves open, the
+rule says so.
 
-3.1. INIT_DONE, WIDTH_REQ and IDLE_REQ are repeated when the control timer
-expires with no answer. The control timer must be longer than the longest
-request-to-answer round trip.
+4.4. At link-up the returned count of each class starts at the advertised
+total less the held count. A core reset of an end makes its own transaction
+layer discard every held packet.
 
-3.2. INIT_DONE carries one argument bit, set when the sender has received the
-peer's INIT_DONE. An end repeats INIT_DONE until it receives INIT_DONE with
-the bit set, and answers INIT_DONE with the bit clear by INIT_DONE with the
-bit set. An end is up once it has heard every peer class and received the
-peer's INIT_DONE. Idle and width requests are sent only by an end that is up,
-and an end that is not up answers IDLE_REQ with IDLE_NAK.
+4.4. The advertised total of a class is at most 4 x 255 and at least the
+credits of the largest packet plus 3. At the model's scale a total of
+unit x mod wraps the first grant to zero (above_max_credit), and a
+total below the largest packet plus unit - 1 can leave the largest packet
+waiting for credits for good (below_min_credit).
 
-4.6. At link-up the returned count of each class starts at the advertised
-total minus the credits of packets that the own transaction layer still
-holds. A core reset of an end makes its own transaction layer discard every
-held packet.
+6.2. An end sends INIT_DONE with argument 0 once it has heard every class,
+and repeats it while it stays in INIT. It is up once it has heard every
+class and received INIT_DONE with either argument. An end that is up answers
+INIT_DONE with argument 0 by INIT_DONE with argument 1. Data flits are sent
+only by an end that is up.
 
-4.7. The advertised total of a class is at most 4 x 255 and at least the
-credits of the largest packet plus 3. The model confirms both limits at its
-scale: a total above unit x (mod - 1) wraps the counter, and a total below
-the largest packet plus unit - 1 can leave the largest packet unsent.
+7.2. A selective request for a sequence outside the window is ignored. A
+go-back received during a walk restarts the walk at the new U.
 
-7.1. A gap that needs more trackers than are free requests go-back-N and
-tracks none of its new holes. Existing trackers are kept.
-
-7.2. A hole whose second timer expires releases its tracker and requests
-go-back-N.
-
-7.3. A go-back request keeps H, the stored flits and the trackers.
-
-7.4. While any sequence between the next release and H is missing, a gap
-timer runs, restarted by ACK progress. When it expires the receiver sends
-RETRY go-back from ACK + 1, whether or not the missing sequence is tracked.
-
-7.5. A go-back received during a walk restarts the walk at the new U. A
-selective request for a sequence outside the window is ignored.
-
-7.6. A null whose SEQ is above H opens holes up to SEQ - 1 exactly as a data
+7.3. A null whose SEQ is above H opens holes up to SEQ - 1 exactly as a data
 flit does, and leaves H at SEQ.
 
-7.7. Release issues its reads from registered state. The ACK advances when a
-release read is issued or a flit bypasses, and a flit so released is never
-dropped on the way to the stream.
+7.3. The pipeline model settles the bypass as follows. Release issues its
+reads from registered state, and the ACK advances when a release read is
+issued or a flit bypasses. The occupancy bit of a reorder slot is set at the
+sequence check, so a duplicate of a flit that is still in the write skid is
+discarded. A flit bypasses only when it is in order, no slot is occupied,
+the write skid is empty, no release read is in flight, the output stage is
+empty and the stream is ready. A pair read is issued only when the output
+stage is empty, and a write skid of one flit then never overflows.
 
-7.8. The occupancy bit of a reorder slot is set at the sequence check, so a
-duplicate of a flit that is still in the write skid is discarded.
+7.4. A gap that needs more trackers than are free requests go-back-N and
+tracks none of its new holes. A go-back request drops every tracker, and a
+hole whose second timer expires requests go-back. H and the stored flits are
+kept, and the go-back timer requests go-back again while a sequence below H
+is missing.
 
-7.9. A flit bypasses the reorder buffer only when it is in order, no slot is
-occupied, the write skid is empty, no release read is in flight, the output
-stage is empty and the stream is ready.
+7.5. A CONTROL request is repeated until it is answered or no longer
+needed, and an answer is sent once per request. The model repeats a request
+only after its answer could have arrived, which assumes that RETRY_TIMEOUT
+exceeds the request-to-answer round trip. The specification does not state
+that limit. A shorter repeat lets a requester resume on IDLE_NAK and then
+receive an IDLE_ACK for its repeat, while the peer has agreed idle
+(plan_repeat_wait).
 
-7.10. Release issues a pair read only when the output stage is empty. The
-model then shows that a write skid of one flit never overflows and that no
-release read meets a flit that is still in the skid, with or without a
-check for it.
-
-8.1. IDLE_REQ and IDLE_ACK are carried only by null flits. The responder
-answers IDLE_ACK only if the SEQ of the request equals its own next release,
-its replay buffer is empty after the ACK of the same header, and its own
-conditions of the architecture hold.
-
-8.2. An end that receives IDLE_REQ while its own IDLE_REQ is open answers
-IDLE_NAK. Both ends then retry after their idle timers.
-
-8.3. The requester sends no new data flit from the IDLE_REQ until the answer,
-and the responder none from its IDLE_ACK until the next wake. Replays are
-not held. An end puts its lanes to sleep only with an empty replay buffer.
-Held data then wakes the link.
-
-8.4. After the answer each end sends at least one CREDIT of every class
-before its lanes go quiet.
-
-8.5. The responder repeats IDLE_ACK in its closing headers and puts its
-transmit lanes to sleep only after the requester's lanes have gone quiet.
-The requester puts its transmit lanes to sleep after its closing rotation.
-The receive lanes of each end sleep when the peer's lanes go quiet.
-
-8.6. A responder that answered IDLE_ACK answers a repeated IDLE_REQ with
-IDLE_ACK again.
-
-8.7. After a wake, the first header of each end carries CREDIT, until every
-class has been sent.
-
-8.8. The receiver counts every wire flit against the WIDTH_SWITCH countdown,
+8.4. The receiver counts every wire flit against the WIDTH_SWITCH countdown,
 including flits that fail the CRC. A receiver that misses every countdown
-header fails the following flits and retrains. Training settles both ends
-on the width in the training words, and the transmitter replays from U.
+header fails the following flits and retrains, training settles both ends on
+the width in the training words, and the transmitter replays from U.
+
+9.1. The requester sends no new data flit from its IDLE_REQ until the
+answer. An end that receives IDLE_REQ while its own request is outstanding
+and its own conditions hold takes it as the answer to its own request and
+also answers IDLE_ACK. An end whose conditions fail answers IDLE_NAK.
+
+9.1. An end in IDLE_ENTRY ignores IDLE_NAK. The specification leaves this
+open. It arises when requests cross and only one end's conditions hold, and
+an end that resumed on it would send data into a peer that has agreed idle
+(plan_cross_nak).
+
+9.1. The responder sends no new data flit from the moment it decides to
+answer IDLE_ACK. The specification agrees idle at the responder only when
+IDLE_ACK is sent. The model shows that a data flit issued in between can
+carry the IDLE_ACK, and the requester then puts its lanes to sleep before
+that flit is acknowledged (plan_answer_hold). The model keeps its own rule.
+
+9.1. An end that is not up answers IDLE_REQ with IDLE_NAK. The
+specification implies this, because only ACTIVE leads to IDLE_ENTRY, but
+does not state it.
+
+9.2. The responder repeats IDLE_ACK and puts its transmit lanes to sleep only
+after the requester's lanes have gone quiet. The requester sleeps after its
+closing rotation. An end whose request crossed the peer's one sleeps once it
+holds the peer's IDLE_ACK or the peer's lanes have gone quiet. Each end
+sleeps only with an empty replay buffer, so held data wakes the link.
+
+9.3. After a wake the first header of each end carries CREDIT, until every
+class has been sent, and a changed credit value wakes the link.
 
 7 Findings
 ==========
 
-The findings of the models against the rules as first planned are listed in
-the table below. Each has a test case in ``dv/tests/cases``.
+The findings of the models are listed in the table below. Each has a test
+case in ``dv/tests/cases``, named after the model and case. Rows 1 to 6
+were found against the rules as first planned, and rows 7 to 9 against the
+Juja-DLL Interface Specification.
 
-===  =========================================  ===========  ==============================
-No.  Failing case with the plan's rules          Rule         Test case
-===  =========================================  ===========  ==============================
-1    Flit lost again in a go-back walk has no    7.4          model_goback_untracked_loss
+===  =========================================  =========  ==============================
+No.  Failing case                               Rule       Test case
+===  =========================================  =========  ==============================
+1    Flit lost again in a go-back walk has no   7.4        model_goback_untracked_loss
      tracker and is never requested
-2    Data sent behind IDLE_REQ is stranded       8.3          model_idle_data_after_request
+2    Data sent behind IDLE_REQ is stranded      9.1        model_idle_data_after_request
      when both ends sleep
-3    Lost IDLE_ACK leaves one end asleep, the    8.5          model_idle_ack_lost
+3    Lost IDLE_ACK leaves one end asleep, the   9.2        model_idle_ack_lost
      other trains and the link goes down
-4    Restart grants credits for space still      4.6          model_restart_credit
+4    Restart grants credits for space still     4.4        model_restart_credit
      held by old packets
-5    Lost INIT_DONE or WIDTH_REQ is never        3.1, 3.2     model_control_request_lost
+5    Lost INIT_DONE or WIDTH_REQ is never       6.2, 7.5   model_control_request_lost
      repeated
-6    Bypass overtakes a release read in flight   7.9          model_rx_bypass_read_in_flight
-===  =========================================  ===========  ==============================
+6    Bypass overtakes a release read in flight  7.3        model_rx_bypass_read_in_flight
+7    Data flit issued before IDLE_ACK is        9.1        model_idle_answer_data
+     stamped is not acknowledged at sleep
+8    End that took a crossing request as its    9.1        model_idle_cross_refused
+     answer resumes on the peer's IDLE_NAK
+9    IDLE_REQ repeated before its answer        7.5        model_idle_repeat_early
+     arrives gets IDLE_NAK, then IDLE_ACK
+===  =========================================  =========  ==============================

@@ -30,6 +30,9 @@ const
   FIX_IDLE_ANSWER    : true;
   FIX_CTRL_REPEAT    : true;
   FIX_RESTART_CREDIT : true;
+  FIX_ANSWER_HOLD    : true;
+  FIX_CROSS_NAK      : true;
+  FIX_REPEAT_WAIT    : true;
 
   END_A              : 0;
   END_B              : 1;
@@ -54,8 +57,10 @@ type
   msg_t  : enum { CREDIT, RETRY_SEL, RETRY_GOBACK, INIT_DONE, WIDTH_REQ,
                   WIDTH_GRANT, WIDTH_SWITCH, IDLE_REQ, IDLE_ACK, IDLE_NAK };
   kind_t : enum { FLIT, QUIET, WAKE };
-  idle_t : enum { ACTIVE, REQUESTING, CLOSING, RESPONDING, QUIET_TX, ASLEEP,
-                  WAKING };
+  -- An end whose request crossed the peer's one answers like a responder
+  -- (CROSSED) and may sleep once it also holds the peer's IDLE_ACK.
+  idle_t : enum { ACTIVE, REQUESTING, CLOSING, RESPONDING, CROSSED,
+                  CROSSED_ACKED, QUIET_TX, ASLEEP, WAKING };
   hole_t : enum { NO_HOLE, NEED_FIRST, WAIT_FIRST, NEED_SECOND, WAIT_SECOND };
   wide_t : enum { W_STABLE, W_REQUEST, W_COUNTDOWN };
 
@@ -91,8 +96,7 @@ type
     must_credit : boolean;
     heard       : boolean;
     done_pend   : boolean;
-    done_seen   : boolean;
-    confirmed   : boolean;
+    done_answer : boolean;
     peer_done   : boolean;
   end;
 
@@ -106,6 +110,7 @@ type
     avail    : credit_t;
     last_val : cval_t;
     next_pid : pid_t;
+    head     : cost_t;
     wstate   : wide_t;
     wreq     : boolean;
     count    : 0..COUNTDOWN-1;
@@ -246,10 +251,20 @@ begin
   return ctrl[e].heard & ctrl[e].peer_done;
 end;
 
+function responding(e : end_t) : boolean;
+begin
+  return ctrl[e].idle = RESPONDING | ctrl[e].idle = CROSSED
+       | ctrl[e].idle = CROSSED_ACKED;
+end;
+
+function closing(e : end_t) : boolean;
+begin
+  return ctrl[e].idle = CLOSING | responding(e);
+end;
+
 function awake(e : end_t) : boolean;
 begin
-  return ctrl[e].idle = ACTIVE | ctrl[e].idle = REQUESTING
-       | ctrl[e].idle = CLOSING | ctrl[e].idle = RESPONDING
+  return ctrl[e].idle = ACTIVE | ctrl[e].idle = REQUESTING | closing(e)
        | ctrl[e].idle = WAKING;
 end;
 
@@ -271,7 +286,7 @@ begin
   if e = END_A then
     return replay_empty() & !tx_replay_pending() & tx.wstate = W_STABLE;
   else
-    return !retry_pending() & rx.high = rx.release
+    return !retry_pending()
          & credit_value() = rx.sent_val & !rx.grant
          & isundefined(rx.countdown);
   end;
@@ -343,7 +358,7 @@ begin
   case RETRY_GOBACK:
     return e = END_B & rx.goback;
   case INIT_DONE:
-    return ctrl[e].heard & ctrl[e].done_pend;
+    return ctrl[e].done_pend | ctrl[e].done_answer;
   case WIDTH_REQ:
     return e = END_A & tx.wstate = W_REQUEST & tx.wreq;
   case WIDTH_GRANT:
@@ -353,8 +368,11 @@ begin
   case IDLE_REQ:
     return false;
   case IDLE_ACK:
+    -- The closing CREDIT goes ahead of the repeats, as the rotation rule
+    -- forces a CREDIT into every run of headers.
     return ctrl[e].answer_ack
-         | (FIX_IDLE_ANSWER & ctrl[e].idle = RESPONDING & !ctrl[e].peer_quiet);
+         | (FIX_IDLE_ANSWER & responding(e) & ctrl[e].credit_sent
+            & !ctrl[e].peer_quiet);
   case IDLE_NAK:
     return ctrl[e].answer_nak;
   end;
@@ -391,11 +409,9 @@ begin
     if e = END_B then
       it.arg := credit_value();
       rx.sent_val := credit_value();
-    else
-      it.arg := 0;
     end;
     ctrl[e].must_credit := false;
-    if ctrl[e].idle = CLOSING | ctrl[e].idle = RESPONDING then
+    if closing(e) then
       ctrl[e].credit_sent := true;
     end;
   case RETRY_SEL:
@@ -408,16 +424,19 @@ begin
       rx.hole[s % DEPTH] := WAIT_SECOND;
     end;
   case RETRY_GOBACK:
-    it.arg := 0;
     rx.goback := false;
   case INIT_DONE:
-    it.arg := ctrl[e].peer_done ? 1 : 0;
-    ctrl[e].done_pend := false;
+    if ctrl[e].done_answer then
+      it.arg := 1;
+      ctrl[e].done_answer := false;
+    else
+      it.arg := 0;
+      ctrl[e].done_pend := false;
+    end;
   case WIDTH_REQ:
     it.arg := 1 - tx.width;
     tx.wreq := false;
   case WIDTH_GRANT:
-    it.arg := 0;
     rx.grant := false;
   case WIDTH_SWITCH:
     it.arg := tx.count;
@@ -428,13 +447,13 @@ begin
     else
       tx.count := tx.count - 1;
     end;
-  case IDLE_REQ:
-    it.arg := 0;
   case IDLE_ACK:
-    it.arg := 0;
     ctrl[e].answer_ack := false;
+    if ctrl[e].idle = ACTIVE then
+      -- agreed only now, when the answer is stamped
+      ctrl[e].idle := RESPONDING;
+    end;
   case IDLE_NAK:
-    it.arg := 0;
     ctrl[e].answer_nak := false;
   end;
 end;
@@ -467,6 +486,13 @@ end;
 -- Receive side of end B
 -- ============================================================================
 
+-- A go-back request drops every tracker and its pending requests.
+procedure request_goback();
+begin
+  rx.goback := true;
+  for i : slot_t do rx.hole[i] := NO_HOLE; end;
+end;
+
 procedure open_holes(upto : seq_t);
 var n    : dist_t;
     s    : seq_t;
@@ -475,7 +501,7 @@ begin
   if n = 0 then return; end;
   if holes_used() + n > HOLES then
     -- Too many holes: ask for go-back and track none of the new ones.
-    rx.goback := true;
+    request_goback();
   else
     s := rx.high;
     while s != upto do
@@ -523,30 +549,26 @@ end;
 -- Control messages, both ends
 -- ============================================================================
 
-procedure answer_idle(e : end_t; it : item_t);
-var ok : boolean;
+procedure answer_idle(e : end_t);
 begin
-  -- Crossing requests both get NAK and both retry later.
-  if ctrl[e].idle = REQUESTING then
-    ctrl[e].answer_nak := true;
-    return;
-  end;
-  if ctrl[e].idle = RESPONDING then
+  if ctrl[e].idle = RESPONDING | ctrl[e].idle = CROSSED
+     | ctrl[e].idle = CROSSED_ACKED then
     ctrl[e].answer_ack := true;
     return;
   end;
-  if ctrl[e].idle != ACTIVE then
+  if ctrl[e].idle != ACTIVE & ctrl[e].idle != REQUESTING then
     error "IDLE_REQ in unexpected state";
   end;
-  ok := idle_ready(e);
-  if e = END_B then
-    ok := ok & it.seq = rx.release;
-  end;
-  if ok then
+  if idle_ready(e) then
     ctrl[e].answer_ack := true;
     ctrl[e].answer_nak := false;
-    ctrl[e].idle := RESPONDING;
     ctrl[e].credit_sent := false;
+    -- a crossing request also answers this end's own one
+    if ctrl[e].idle = REQUESTING then
+      ctrl[e].idle := CROSSED;
+    elsif FIX_ANSWER_HOLD then
+      ctrl[e].idle := RESPONDING;
+    end;
   else
     ctrl[e].answer_nak := true;
   end;
@@ -561,21 +583,21 @@ begin
       ctrl[e].done_pend := true;
     end;
   case INIT_DONE:
-    ctrl[e].peer_done := true;
-    if it.arg = 1 then
-      ctrl[e].confirmed := true;
-    elsif ctrl[e].heard then
-      if FIX_CTRL_REPEAT then
-        ctrl[e].done_pend := true;
-      end;
+    -- Only an end that is already up answers a request.
+    if it.arg = 0 & link_up(e) then
+      ctrl[e].done_answer := true;
     end;
+    ctrl[e].peer_done := true;
   case IDLE_REQ:
-    answer_idle(e, it);
+    answer_idle(e);
   case IDLE_ACK:
     if ctrl[e].idle = REQUESTING then
       ctrl[e].idle := CLOSING;
       ctrl[e].credit_sent := false;
-    elsif FIX_IDLE_ANSWER & (ctrl[e].idle = CLOSING | ctrl[e].idle = QUIET_TX) then
+    elsif ctrl[e].idle = CROSSED then
+      ctrl[e].idle := CROSSED_ACKED;
+    elsif FIX_IDLE_ANSWER & (ctrl[e].idle = CLOSING | ctrl[e].idle = CROSSED_ACKED
+                             | ctrl[e].idle = QUIET_TX) then
       -- repeat of an answer already taken
     else
       error "IDLE_ACK in unexpected state";
@@ -583,6 +605,14 @@ begin
   case IDLE_NAK:
     if ctrl[e].idle = REQUESTING then
       ctrl[e].idle := ACTIVE;
+    elsif ctrl[e].idle = CROSSED | ctrl[e].idle = CROSSED_ACKED then
+      -- The peer refused the request that this end took as its answer. The
+      -- peer still takes this end's IDLE_ACK, so this end must not resume.
+      if !FIX_CROSS_NAK then
+        ctrl[e].idle := ACTIVE;
+      end;
+    elsif !FIX_REPEAT_WAIT & ctrl[e].idle = ACTIVE then
+      -- answer to an early repeat, after the first answer was taken
     else
       error "IDLE_NAK in unexpected state";
     end;
@@ -671,8 +701,7 @@ begin
     return;
   end;
   if it.data then
-    if FIX_IDLE_HOLD & (ctrl[END_B].idle = RESPONDING | ctrl[END_B].idle = CLOSING
-                        | ctrl[END_B].idle = QUIET_TX) then
+    if FIX_IDLE_HOLD & (closing(END_B) | ctrl[END_B].idle = QUIET_TX) then
       error "data flit after the idle handshake";
     end;
     rx_data(it);
@@ -746,8 +775,7 @@ begin
     ctrl[e].must_credit := false;
     ctrl[e].heard := false;
     ctrl[e].done_pend := false;
-    ctrl[e].done_seen := false;
-    ctrl[e].confirmed := false;
+    ctrl[e].done_answer := false;
     ctrl[e].peer_done := false;
   end;
 
@@ -772,7 +800,8 @@ begin
   rx.held := keep_held;
   rx.returned := USE_CREDIT ? (ADVERTISED - keep_held) % (CREDIT_UNIT * CREDIT_MOD) : 0;
   rx.sent_val := 0;
-  rx.expect := tx.next_pid;
+  tx.next_pid := 0;
+  rx.expect := 0;
   rx.grant := false;
   rx.width := 0;
   undefine rx.countdown;
@@ -865,6 +894,7 @@ end;
 -- Start
 -- ============================================================================
 
+ruleset c : cost_t do
 startstate "link up"
 begin
   undefine chan;
@@ -872,28 +902,33 @@ begin
   undefine tx;
   undefine rx;
   tx.next_pid := 0;
+  tx.head := c;
   resets := 1;
   link_init(0);
+end;
 end;
 
 -- ============================================================================
 -- End A transmit
 -- ============================================================================
 
+-- Packets leave A's transaction layer in order, so the packet at the head
+-- waits for its credits and the next one is chosen only after it is sent.
 ruleset c : cost_t do
   rule "A sends a new data flit"
-    new_data_ok(END_A) & ctrl[END_A].heard
+    new_data_ok(END_A) & link_up(END_A)
     & chan[END_A].count < CHAN_DEPTH
-    & dist(tx.next_seq, tx.unacked) < DEPTH & (!USE_CREDIT | tx.avail >= c)
+    & dist(tx.next_seq, tx.unacked) < DEPTH & (!USE_CREDIT | tx.avail >= tx.head)
     & !tx_replay_pending()
   ==>
   begin
     tx.replay[tx.next_seq % DEPTH].pid := tx.next_pid;
-    tx.replay[tx.next_seq % DEPTH].cost := c;
+    tx.replay[tx.next_seq % DEPTH].cost := tx.head;
     if USE_CREDIT then
-      tx.avail := tx.avail - c;
-      in_use := in_use + c;
+      tx.avail := tx.avail - tx.head;
+      in_use := in_use + tx.head;
     end;
+    tx.head := c;
     tx.next_pid := (tx.next_pid + 1) % PID_MOD;
     send_data(tx.next_seq, pick_msg(END_A));
     tx.next_seq := inc(tx.next_seq);
@@ -1052,8 +1087,7 @@ ruleset i : slot_t do
     if rx.hole[i] = WAIT_FIRST then
       rx.hole[i] := NEED_SECOND;
     else
-      rx.hole[i] := NO_HOLE;
-      rx.goback := true;
+      request_goback();
     end;
   end;
 end;
@@ -1062,7 +1096,7 @@ rule "B gap timer expires"
   FIX_GAP_TIMER & !rx.goback & missing_below_high()
 ==>
 begin
-  rx.goback := true;
+  request_goback();
 end;
 
 -- ============================================================================
@@ -1071,9 +1105,9 @@ end;
 
 ruleset e : end_t do
   rule "INIT_DONE repeat timer expires"
-    FIX_CTRL_REPEAT & ctrl[e].heard & !ctrl[e].confirmed & !ctrl[e].done_pend
+    FIX_CTRL_REPEAT & ctrl[e].heard & !link_up(e) & !ctrl[e].done_pend
     & !in_flight(e, INIT_DONE) & !in_flight(peer(e), INIT_DONE)
-    & !ctrl[peer(e)].done_pend
+    & !ctrl[peer(e)].done_answer
   ==>
   begin
     ctrl[e].done_pend := true;
@@ -1135,19 +1169,21 @@ ruleset e : end_t do
 
   rule "IDLE_REQ repeat timer expires"
     FIX_CTRL_REPEAT & ctrl[e].idle = REQUESTING & chan[e].count < CHAN_DEPTH
-    & !in_flight(e, IDLE_REQ) & !in_flight(peer(e), IDLE_ACK)
-    & !in_flight(peer(e), IDLE_NAK)
-    & !ctrl[peer(e)].answer_ack & !ctrl[peer(e)].answer_nak
+    & !in_flight(e, IDLE_REQ)
+    & (!FIX_REPEAT_WAIT
+       | (!in_flight(peer(e), IDLE_ACK) & !in_flight(peer(e), IDLE_NAK)
+          & !ctrl[peer(e)].answer_ack & !ctrl[peer(e)].answer_nak))
   ==>
   begin
     send_null(e, IDLE_REQ);
   end;
 
   rule "closing rotation done, lanes go quiet"
-    (ctrl[e].idle = CLOSING | ctrl[e].idle = RESPONDING)
+    closing(e)
     & ctrl[e].credit_sent & !ctrl[e].answer_ack & !ctrl[e].answer_nak
     & chan[e].count < CHAN_DEPTH
-    & (!FIX_IDLE_ANSWER | ctrl[e].idle = CLOSING | ctrl[e].peer_quiet)
+    & (!FIX_IDLE_ANSWER | ctrl[e].idle = CLOSING | ctrl[e].idle = CROSSED_ACKED
+       | ctrl[e].peer_quiet)
     & (!FIX_IDLE_HOLD | e = END_B | replay_empty())
   ==>
   begin

@@ -104,6 +104,13 @@ begin
   q.count := q.count - 1;
 end;
 
+-- A go-back request drops every tracker.
+procedure request_goback();
+begin
+  goback := true;
+  for i : slot_t do hole[i] := false; end;
+end;
+
 procedure open_holes(upto : seq_t);
 var n : dist_t;
     s : seq_t;
@@ -111,7 +118,7 @@ begin
   n := dist(upto, high);
   if n = 0 then return; end;
   if holes_used() + n > HOLES then
-    goback := true;
+    request_goback();
   else
     s := high;
     while s != upto do
@@ -285,8 +292,7 @@ ruleset i : slot_t do
     hole[i]
   ==>
   begin
-    hole[i] := false;
-    goback := true;
+    request_goback();
   end;
 end;
 

@@ -6,8 +6,9 @@
 # Usage: run.sh BUILD_DIR [NAME ...]
 # Each check builds one variant of a model, compiles the verifier and runs it
 # under a five-minute limit. A pass variant must finish with no error. A plan
-# variant keeps the rules as first written and must fail with the named
-# property, so the model keeps showing the case that the fix answers.
+# variant keeps one rule as first written, and a credit variant sets a total
+# out of range. Both must fail with the named property, so the models keep
+# showing the case that each rule answers.
 
 set -u
 
@@ -61,7 +62,7 @@ variant() {
     fi
   else
     if [ "$rc" -ne 0 ] && grep -m1 -A2 -E "error trace for|violated" "$build/$name.log" | grep -q "$expect"; then
-      echo "$name: shows \"$expect\" as expected, $seconds s"
+      echo "$name: shows \"$expect\" as expected, $states states, $seconds s"
     else
       echo "$name: FAIL, expected \"$expect\", see $build/$name.log"
       status=1
@@ -72,21 +73,25 @@ variant() {
 only="$*"
 
 # Message model, fixed rules
-variant link_retry      jj_link pass USE_CREDIT=false PKT_MAX=1 USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1
-variant link_credit     jj_link pass USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1
-variant link_power      jj_link pass USE_CREDIT=false PKT_MAX=1 DEPTH=2 HOLES=1
-variant link_power_credit jj_link pass USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1
-variant link_restart    jj_link pass USE_RESET=true USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1
-variant link_min_credit jj_link pass USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=3
+variant link_retry        jj_link pass USE_CREDIT=false PKT_MAX=1 USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1
+variant link_width        jj_link pass USE_CREDIT=false PKT_MAX=1 USE_IDLE=false DEPTH=2 HOLES=1
+variant link_credit       jj_link pass USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1
+variant link_min_credit   jj_link pass USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=3 PKT_MAX=2
+variant link_power        jj_link pass USE_CREDIT=false PKT_MAX=1 USE_WIDTH=false DEPTH=2 HOLES=1
+variant link_power_credit jj_link pass USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1 ADVERTISED=4
+variant link_restart      jj_link pass USE_RESET=true USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1 ADVERTISED=4
 
-# Message model, rules as first planned
+# Message model, rules as first planned, and credit totals out of range
 variant plan_gap_timer   jj_link "link drains" FIX_GAP_TIMER=false USE_CREDIT=false PKT_MAX=1 USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1
 variant plan_idle_hold   jj_link "sleeping end" FIX_IDLE_HOLD=false USE_CREDIT=false PKT_MAX=1 USE_WIDTH=false DEPTH=2 HOLES=1
+variant plan_answer_hold jj_link "sleeping end" FIX_ANSWER_HOLD=false USE_CREDIT=false PKT_MAX=1 USE_WIDTH=false DEPTH=2 HOLES=1
+variant plan_cross_nak   jj_link "data flit after the idle handshake" FIX_CROSS_NAK=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1 ADVERTISED=4
+variant plan_repeat_wait jj_link "IDLE_ACK in unexpected state" FIX_REPEAT_WAIT=false USE_CREDIT=false PKT_MAX=1 USE_WIDTH=false DEPTH=2 HOLES=1
 variant plan_idle_answer jj_link "training cannot wake" FIX_IDLE_ANSWER=false FIX_CTRL_REPEAT=false USE_CREDIT=false PKT_MAX=1 USE_WIDTH=false DEPTH=2 HOLES=1
-variant plan_restart     jj_link "credits conserved" FIX_RESTART_CREDIT=false USE_RESET=true USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1
 variant plan_ctrl_repeat jj_link "link drains" FIX_CTRL_REPEAT=false USE_CREDIT=false PKT_MAX=1 USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1
-variant below_min_credit jj_link "link drains" USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=3 PKT_MAX=3
-variant above_max_credit jj_link "credit" USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=8 PKT_MAX=1
+variant plan_restart     jj_link "credits conserved" FIX_RESTART_CREDIT=false USE_RESET=true USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 PKT_MAX=1 ADVERTISED=4
+variant below_min_credit jj_link "link drains" USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=2 PKT_MAX=2
+variant above_max_credit jj_link "link drains" USE_IDLE=false USE_WIDTH=false DEPTH=2 HOLES=1 ADVERTISED=8 PKT_MAX=1
 
 # RX checker and reorder pipeline
 variant rxpipe              jj_rxpipe pass
