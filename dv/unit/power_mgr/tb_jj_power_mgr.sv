@@ -1,0 +1,136 @@
+// ============================================================================
+// tb_jj_power_mgr.sv : Flat-port harness for the power manager tests
+// ============================================================================
+
+module tb_jj_power_mgr
+  import jj_pkg::*;
+#(
+    parameter int unsigned LANES = 16,
+    parameter int unsigned DEPTH = 256
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic        link_en,
+    input logic [ 2:0] sw_width,
+    input logic        retrain_req,
+    input logic [15:0] retry_timeout,
+    input logic [19:0] train_timeout,
+    input logic [19:0] health_timeout,
+    input logic [19:0] crc_window,
+    input logic [ 7:0] crc_threshold,
+
+    input  logic             phy_tx_strobe,
+    input  logic [LANES-1:0] phy_rx_lane_up,
+    output logic [LANES-1:0] phy_tx_lane_en,
+    output logic [LANES-1:0] phy_rx_lane_en,
+    output logic             phy_wake_req,
+
+    // Lane control, flattened
+    output logic [          2:0] tx_width,
+    output logic [MAX_LANES-1:0] tx_train,
+    output logic                 tx_live,
+    output logic [          1:0] tx_depth,
+    output logic                 tx_flits,
+    output logic [          2:0] rx_width,
+    input  logic [MAX_LANES-1:0] rx_aligned,
+    input  logic                 rx_ts_valid,
+    input  logic [          2:0] rx_ts_width,
+    input  logic [          1:0] rx_ts_depth,
+    input  logic                 rx_ts_live,
+    input  logic [    LANES-1:0] rx_ts_lanes,
+    input  logic                 rx_flit,
+
+    input  logic        peer_valid,
+    input  logic [31:0] peer_hdr,
+    output logic        req_valid,
+    output logic [ 3:0] req_type,
+    output logic [ 4:0] req_arg,
+    input  logic        req_ready,
+    input  logic        peer_heard,
+    input  logic        crc_fail,
+    input  logic        rx_framing,
+
+    output logic       link_down,
+    output logic       link_active,
+    output logic       retrain_done,
+    output logic       sched_hold,
+    output logic       credit_burst,
+    output logic [1:0] peer_depth,
+    output logic [2:0] link_state,
+    output logic [2:0] tx_width_status,
+    output logic [2:0] rx_width_status,
+    output logic       link_up_event,
+    output logic       link_down_event,
+    output logic       train_timeout_event,
+    output logic       retrain_event
+);
+
+  jj_lane_ctl_if lane ();
+  jj_peer_if peer ();
+  jj_ctl_msg_if ctl ();
+
+  assign tx_width         = lane.tx_width;
+  assign tx_train         = lane.tx_train;
+  assign tx_live          = lane.tx_live;
+  assign tx_depth         = lane.tx_depth;
+  assign tx_flits         = lane.tx_flits;
+  assign rx_width         = lane.rx_width;
+  assign lane.rx_aligned  = rx_aligned;
+  assign lane.rx_ts_valid = rx_ts_valid;
+  assign lane.rx_ts_width = rx_ts_width;
+  assign lane.rx_ts_depth = depth_code_e'(rx_ts_depth);
+  assign lane.rx_ts_live  = rx_ts_live;
+  assign peer.valid       = peer_valid;
+  assign peer.hdr         = peer_hdr;
+  assign req_valid        = ctl.req_valid;
+  assign req_type         = ctl.req_type;
+  assign req_arg          = ctl.req_arg;
+  assign ctl.req_ready    = req_ready;
+
+  depth_code_e peer_depth_code;
+  assign peer_depth = peer_depth_code;
+
+  jj_power_mgr #(
+      .LANES(LANES),
+      .DEPTH(DEPTH)
+  ) u_power_mgr (
+      .clk                (clk),
+      .rst                (rst),
+      .link_en            (link_en),
+      .sw_width           (sw_width),
+      .retrain_req        (retrain_req),
+      .retry_timeout      (retry_timeout),
+      .train_timeout      (train_timeout),
+      .health_timeout     (health_timeout),
+      .crc_window         (crc_window),
+      .crc_threshold      (crc_threshold),
+      .phy_tx_strobe      (phy_tx_strobe),
+      .phy_rx_lane_up     (phy_rx_lane_up),
+      .phy_tx_lane_en     (phy_tx_lane_en),
+      .phy_rx_lane_en     (phy_rx_lane_en),
+      .phy_wake_req       (phy_wake_req),
+      .lane               (lane.pm),
+      .rx_ts_lanes        (rx_ts_lanes),
+      .rx_flit            (rx_flit),
+      .peer               (peer.dst),
+      .ctl                (ctl.pm),
+      .peer_heard         (peer_heard),
+      .crc_fail           (crc_fail),
+      .rx_framing         (rx_framing),
+      .link_down          (link_down),
+      .link_active        (link_active),
+      .retrain_done       (retrain_done),
+      .sched_hold         (sched_hold),
+      .credit_burst       (credit_burst),
+      .peer_depth         (peer_depth_code),
+      .link_state         (link_state),
+      .tx_width_status    (tx_width_status),
+      .rx_width_status    (rx_width_status),
+      .link_up_event      (link_up_event),
+      .link_down_event    (link_down_event),
+      .train_timeout_event(train_timeout_event),
+      .retrain_event      (retrain_event)
+  );
+
+endmodule

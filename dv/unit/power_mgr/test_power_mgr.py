@@ -1,0 +1,493 @@
+# ============================================================================
+# test_power_mgr.py : Link bring-up, retrain and link-down tests
+# ============================================================================
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from runner import run
+
+SOURCES = [
+    "rtl/common/jj_lane_ctl_if.sv",
+    "rtl/common/jj_peer_if.sv",
+    "rtl/common/jj_ctl_msg_if.sv",
+    "rtl/ctrl/jj_power_mgr.sv",
+    "rtl/ctrl/jj_power_mgr_chk.sv",
+    "dv/unit/power_mgr/tb_jj_power_mgr.sv",
+]
+
+# Link states of the LINK_STATUS register
+DISABLED, TRAIN, INIT, ACTIVE, IDLE_ENTRY, SLEEP, WAKE, RETRAIN = range(8)
+
+# CONTROL types
+CTL_INIT_DONE, CTL_RETRAIN = 1, 8
+
+TRAIN_SEQUENCES = 64
+SEQUENCE_WORDS = 8
+ALIGN_CYCLES = 150
+CLASSES = 4
+
+
+def lane_mask(code):
+    return (1 << (1 << code)) - 1
+
+
+def credit_msg(cls, value):
+    return (1 << 10) | (cls << 8) | value
+
+
+def control_msg(kind, arg):
+    return (kind << 5) | arg
+
+
+# ============================================================================
+# Far end model
+# ============================================================================
+
+
+class Peer:
+    """The far end as the power manager sees it through lane receive, the RX
+    checker, the credit manager and the message scheduler."""
+
+    def __init__(self, rng, width, depth=2):
+        self.rng = rng
+        self.width = width
+        self.depth = depth
+        self.reset()
+
+    def reset(self, live=0):
+        self.state = "train"
+        self.live = live
+        self.train_cycles = 0
+        self.heard_dut = 0
+        self.sequences = 0
+        self.word = 0
+        self.dut_ts_cycles = 0
+        self.dut_live = None
+        self.flit_words = 0
+        self.init_repeat = 0
+        self.answers = 0
+        self.silent = False
+
+    def sending_training(self):
+        return not self.silent and self.state in ("train", "retrain")
+
+    def sending_flits(self):
+        return not self.silent and self.state in ("init", "active")
+
+    def observe(self, dut, strobe):
+        """Far receiver view of the DUT lanes, and far training progress."""
+        train = int(dut.tx_train.value)
+        if train:
+            self.dut_ts_cycles += 1
+            self.dut_live = int(dut.tx_live.value)
+        if not self.sending_training():
+            return
+        self.train_cycles += 1
+        aligned = self.dut_ts_cycles >= ALIGN_CYCLES
+        if aligned and self.dut_live == self.live:
+            if strobe:
+                self.word += 1
+                if self.word % SEQUENCE_WORDS == 0:
+                    self.sequences += 1
+            if self.sequences >= TRAIN_SEQUENCES and self.word % SEQUENCE_WORDS == 0:
+                self.state = "init" if self.state == "train" else "active"
+                self.dut_ts_cycles = 0
+        else:
+            self.sequences = 0
+
+    def dut_starts_training(self):
+        """Training words from the DUT in place of flits start a far retrain."""
+        if self.state in ("init", "active"):
+            self.state = "retrain"
+            self.live = 1
+            self.sequences = 0
+            self.train_cycles = 0
+
+
+class PowerBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.lanes = int(dut.LANES.value)
+        self.cycle = 0
+        self.events = {"link_up": 0, "link_down": 0, "train_timeout": 0, "retrain": 0,
+                       "retrain_done": 0}
+        self.stamped = []
+        self.ready_delay = 0
+        self.credit_headers = 0
+        self.peer = None
+        self.rx_aligned_cycles = 0
+        self.lane_up = (1 << self.lanes) - 1
+        self.force = {}
+
+    async def start(self, peer, sw_width, train_timeout=0x10000, health_timeout=0x1000):
+        dut = self.dut
+        self.peer = peer
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst.value = 1
+        dut.link_en.value = 1
+        dut.sw_width.value = sw_width
+        dut.retrain_req.value = 0
+        dut.retry_timeout.value = 64
+        dut.train_timeout.value = train_timeout
+        dut.health_timeout.value = health_timeout
+        dut.crc_window.value = 1000
+        dut.crc_threshold.value = 0
+        dut.crc_fail.value = 0
+        dut.rx_framing.value = 0
+        self.drive_idle()
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst.value = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.phy_tx_strobe.value = 0
+        dut.phy_rx_lane_up.value = self.lane_up
+        dut.rx_aligned.value = 0
+        dut.rx_ts_valid.value = 0
+        dut.rx_ts_width.value = 0
+        dut.rx_ts_depth.value = 0
+        dut.rx_ts_live.value = 0
+        dut.rx_ts_lanes.value = 0
+        dut.rx_flit.value = 0
+        dut.peer_valid.value = 0
+        dut.peer_hdr.value = 0
+        dut.req_ready.value = 0
+        dut.peer_heard.value = 0
+
+    async def step(self):
+        """One cycle: sample the DUT, advance the far end, drive the inputs."""
+        dut = self.dut
+        peer = self.peer
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        strobe = (self.cycle % 16) != 15
+        for name in ("link_up", "link_down", "train_timeout", "retrain"):
+            self.events[name] += int(getattr(dut, f"{name}_event").value)
+        self.events["retrain_done"] += int(dut.retrain_done.value)
+
+        link_down = int(dut.link_down.value)
+        rx_enabled = int(dut.phy_rx_lane_en.value)
+        tx_flits = int(dut.tx_flits.value) and not int(dut.sched_hold.value)
+
+        # Far receiver
+        if int(dut.tx_train.value) and int(dut.tx_live.value) and peer.state in ("init", "active"):
+            peer.dut_starts_training()
+        peer.observe(dut, strobe)
+        if tx_flits and not int(dut.tx_train.value):
+            peer.heard_dut += 1
+
+        # Lane receive of the DUT
+        peer_mask = lane_mask(peer.width)
+        if peer.sending_training() and (rx_enabled & 1):
+            self.rx_aligned_cycles += 1
+        elif not (rx_enabled & 1) or peer.silent:
+            self.rx_aligned_cycles = 0
+        aligned = peer_mask if self.rx_aligned_cycles >= ALIGN_CYCLES else 0
+        ts = peer.sending_training() and strobe and (rx_enabled & 1)
+        dut.rx_aligned.value = aligned & ((1 << self.lanes) - 1)
+        dut.rx_ts_valid.value = int(bool(ts))
+        dut.rx_ts_lanes.value = (peer_mask & rx_enabled) if ts else 0
+        dut.rx_ts_width.value = peer.width
+        dut.rx_ts_depth.value = peer.depth
+        dut.rx_ts_live.value = peer.live
+        dut.phy_tx_strobe.value = int(strobe)
+        dut.phy_rx_lane_up.value = self.lane_up
+
+        # Flits of the far end, each with a trusted header outside link-down
+        flit = 0
+        header = None
+        if peer.sending_flits() and strobe:
+            peer.flit_words += 1
+            if peer.flit_words % (16 >> peer.width) == 0:
+                flit = 1
+                header = self.far_header()
+        dut.rx_flit.value = flit
+        if header is not None and not link_down:
+            dut.peer_valid.value = 1
+            dut.peer_hdr.value = header
+            if header & (1 << 10):
+                self.credit_headers += 1
+        else:
+            dut.peer_valid.value = 0
+        if link_down:
+            self.credit_headers = 0
+        dut.peer_heard.value = int(self.credit_headers >= CLASSES and not link_down)
+
+        # Message scheduler: a request is stamped a few cycles after it shows
+        ready = 0
+        if int(dut.req_valid.value) and tx_flits:
+            if self.ready_delay == 0:
+                self.ready_delay = self.rng.randint(1, 4)
+            self.ready_delay -= 1
+            if self.ready_delay == 0:
+                ready = 1
+                self.stamp(int(dut.req_type.value), int(dut.req_arg.value))
+        else:
+            self.ready_delay = 0
+        dut.req_ready.value = ready
+        for name, value in self.force.items():
+            getattr(dut, name).value = value
+
+    def far_header(self):
+        """Header of the next far flit: CREDIT rotation, INIT_DONE when due."""
+        peer = self.peer
+        msg = credit_msg(self.cycle % CLASSES, 0xFF)
+        if peer.answers:
+            peer.answers -= 1
+            msg = control_msg(CTL_INIT_DONE, 1)
+        elif peer.state == "init" and peer.heard_dut > 40:
+            if peer.init_repeat == 0:
+                msg = control_msg(CTL_INIT_DONE, 0)
+                peer.init_repeat = 64
+            else:
+                peer.init_repeat -= 1
+        return (1 << 31) | (0x3FF << 11) | msg
+
+    def stamp(self, kind, arg):
+        self.stamped.append((kind, arg))
+        peer = self.peer
+        if kind == CTL_INIT_DONE and peer.sending_flits():
+            if peer.state == "init":
+                peer.state = "active"
+            if arg == 0:
+                peer.answers += 1
+        if kind == CTL_RETRAIN:
+            peer.dut_starts_training()
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            await self.step()
+            if condition():
+                return
+        raise AssertionError(f"{what} not reached in {limit} cycles")
+
+    def state(self):
+        return int(self.dut.link_state.value)
+
+
+async def bring_up(bench, width, peer_width, depth):
+    dut = bench.dut
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
+    await bench.run(50)
+    assert bench.state() == ACTIVE
+    assert bench.events["link_up"] == 1
+    assert int(dut.link_active.value) == 1 and int(dut.link_down.value) == 0
+    assert int(dut.phy_tx_lane_en.value) == lane_mask(width)
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(peer_width) & ((1 << bench.lanes) - 1)
+    assert int(dut.tx_width_status.value) == width
+    assert int(dut.rx_width_status.value) == peer_width
+    assert int(dut.rx_width.value) == peer_width
+    assert int(dut.peer_depth.value) == depth
+    assert int(dut.tx_flits.value) == 1 and int(dut.tx_train.value) == 0
+    assert (CTL_INIT_DONE, 0) in bench.stamped
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def bring_up_every_width(dut):
+    """Training, credit init and INIT_DONE bring the link up at every width."""
+    lanes = int(dut.LANES.value)
+    rng = random.Random(lanes)
+    widths = list(range(1, lanes.bit_length()))
+    for width in widths:
+        peer_width = rng.choice(widths)
+        depth = rng.randrange(3)
+        bench = PowerBench(dut, width)
+        await bench.start(Peer(bench.rng, peer_width, depth), width)
+        assert int(dut.phy_tx_lane_en.value) == 0
+        await bench.run_until(lambda: int(dut.tx_train.value) != 0, 20, "training")
+        assert int(dut.tx_live.value) == 0 and bench.state() == TRAIN
+        assert int(dut.tx_train.value) == lane_mask(width)
+        await bring_up(bench, width, peer_width, depth)
+        assert bench.events["link_down"] == 0 and bench.events["train_timeout"] == 0
+
+        # A width code out of range trains at the nearest width
+        if width == widths[-1]:
+            dut.sw_width.value = 7
+            dut.link_en.value = 0
+            await bench.run(20)
+            assert bench.state() == DISABLED and int(dut.phy_tx_lane_en.value) == 0
+            assert bench.events["link_down"] == 1
+            bench.peer.reset()
+            dut.link_en.value = 1
+            await bench.run(10)
+            assert int(dut.tx_width.value) == width
+
+
+@cocotb.test()
+async def answers_init_done(dut):
+    """An ACTIVE end answers INIT_DONE(0) with INIT_DONE(1)."""
+    bench = PowerBench(dut, 11)
+    await bench.start(Peer(bench.rng, 1), 1)
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
+    bench.stamped.clear()
+    bench.peer.state = "init"
+    bench.peer.heard_dut = 100
+    bench.peer.init_repeat = 0
+    await bench.run(200)
+    assert (CTL_INIT_DONE, 1) in bench.stamped
+    assert bench.state() == ACTIVE
+
+
+@cocotb.test()
+async def training_timeout(dut):
+    """A silent far end gives training timeouts and no link-down."""
+    bench = PowerBench(dut, 3)
+    peer = Peer(bench.rng, 2)
+    peer.silent = True
+    await bench.start(peer, 2, train_timeout=3000)
+    await bench.run(10000)
+    assert bench.state() == TRAIN
+    assert bench.events["train_timeout"] == 3
+    assert bench.events["link_down"] == 0 and bench.events["link_up"] == 0
+    assert int(dut.link_down.value) == 1 and int(dut.link_active.value) == 0
+
+    # Training still completes once the far end appears
+    peer.silent = False
+    await bring_up(bench, 2, 2, 2)
+
+
+@cocotb.test()
+async def far_end_fresh_state(dut):
+    """A far end that lost its state takes the link down through a retrain."""
+    bench = PowerBench(dut, 4)
+    peer = Peer(bench.rng, 2)
+    await bench.start(peer, 2)
+    await bring_up(bench, 2, 2, 2)
+    peer.reset(live=0)
+    await bench.run_until(lambda: bench.events["link_down"] == 1, 2000, "link-down")
+    assert bench.events["retrain"] == 1
+    assert bench.state() == TRAIN and int(dut.tx_live.value) == 0
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE again")
+    assert bench.events["link_up"] == 2
+
+
+@cocotb.test()
+async def retrain_request(dut):
+    """RETRAIN_REQ sends RETRAIN, trains with LIVE = 1 and returns to ACTIVE."""
+    bench = PowerBench(dut, 5)
+    peer = Peer(bench.rng, 1)
+    await bench.start(peer, 1)
+    await bring_up(bench, 1, 1, 2)
+    bench.stamped.clear()
+    dut.retrain_req.value = 1
+    bench.force = {"retrain_req": 1}
+    await bench.step()
+    bench.force = {}
+    dut.retrain_req.value = 0
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 200, "retrain training")
+    assert bench.stamped and bench.stamped[0] == (CTL_RETRAIN, 0)
+    assert bench.state() == RETRAIN and int(dut.tx_live.value) == 1
+    assert int(dut.phy_wake_req.value) == 1 and int(dut.link_active.value) == 1
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert bench.events["retrain"] == 1 and bench.events["retrain_done"] == 1
+    assert bench.events["link_down"] == 0 and int(dut.phy_wake_req.value) == 0
+
+
+@cocotb.test()
+async def retrain_timeout(dut):
+    """A far end that goes silent: health timeout, retrain, then link-down."""
+    bench = PowerBench(dut, 6)
+    peer = Peer(bench.rng, 2)
+    await bench.start(peer, 1, train_timeout=4000, health_timeout=500)
+    await bring_up(bench, 1, 2, 2)
+    peer.silent = True
+    await bench.run_until(lambda: bench.state() == RETRAIN, 1000, "RETRAIN")
+    await bench.run_until(lambda: bench.events["link_down"] == 1, 6000, "link-down")
+    assert bench.state() == TRAIN
+
+
+@cocotb.test()
+async def retrain_triggers(dut):
+    """CRC failures at the threshold and a lost lane start retrains, and a
+    receive framing error takes the link down."""
+    bench = PowerBench(dut, 8)
+    peer = Peer(bench.rng, 2)
+    await bench.start(peer, 2)
+    await bring_up(bench, 2, 2, 2)
+
+    # Four CRC failures inside one window
+    dut.crc_threshold.value = 4
+    for _ in range(4):
+        bench.force = {"crc_fail": 1}
+        await bench.step()
+        bench.force = {"crc_fail": 0}
+        await bench.run(20)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 100, "RETRAIN on CRC failures")
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after CRC retrain")
+    assert bench.events["retrain"] == 1 and bench.events["link_down"] == 0
+    dut.crc_threshold.value = 0
+
+    # Three failures stay below the threshold of four
+    bench.force = {"crc_fail": 1}
+    await bench.run(3)
+    bench.force = {"crc_fail": 0}
+    await bench.run(200)
+    assert bench.state() == ACTIVE
+
+    # Lane 1 loses signal lock
+    bench.lane_up &= ~2
+    await bench.run_until(lambda: bench.state() == RETRAIN, 100, "RETRAIN on a lost lane")
+    bench.lane_up |= 2
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after lane retrain")
+    assert bench.events["retrain"] == 2 and bench.events["retrain_done"] == 2
+
+    # Framing error on receive
+    bench.force = {"rx_framing": 1}
+    await bench.run(5)
+    assert bench.state() == TRAIN and bench.events["link_down"] == 1
+    assert int(dut.link_down.value) == 1
+    bench.force = {"rx_framing": 0}
+    peer.reset()
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after link-down")
+
+
+@cocotb.test()
+async def reset_in_operation(dut):
+    """A reset while ACTIVE drops every lane, and the link comes up again."""
+    bench = PowerBench(dut, 7)
+    peer = Peer(bench.rng, 2)
+    await bench.start(peer, 2)
+    await bring_up(bench, 2, 2, 2)
+    dut.rst.value = 1
+    bench.force = {"rst": 1}
+    await bench.run(3)
+    assert int(dut.phy_tx_lane_en.value) == 0 and int(dut.phy_rx_lane_en.value) == 0
+    assert int(dut.req_valid.value) == 0 and bench.state() == DISABLED
+    peer.reset()
+    bench.force = {}
+    dut.rst.value = 0
+    bench.events["link_up"] = 0
+    await bring_up(bench, 2, 2, 2)
+
+
+# ============================================================================
+# pytest items
+# ============================================================================
+
+
+@pytest.mark.parametrize("lanes", [4, 8, 16])
+def test_power_mgr(lanes):
+    run(
+        "tb_jj_power_mgr",
+        "test_power_mgr",
+        file_lists=["rtl/jj_common.f"],
+        sources=SOURCES,
+        parameters={"LANES": lanes, "DEPTH": 256},
+        seed=lanes,
+    )

@@ -1,0 +1,96 @@
+// ============================================================================
+// jj_power_mgr_chk.sv : Link state and request assertions
+// ============================================================================
+
+module jj_power_mgr_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned LANES = 16
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic      [          2:0] state,
+    input logic                      training,
+    input logic                      sched_hold,
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input ctl_type_e                 req_type,
+    input logic      [          4:0] req_arg,
+    input logic                      link_down,
+    input logic                      link_active,
+    input logic                      phy_tx_strobe,
+    input logic      [    LANES-1:0] phy_tx_lane_en,
+    input logic      [MAX_LANES-1:0] tx_train,
+    input logic                      tx_flits
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  // ==========================================================================
+  // CONTROL requests
+  // ==========================================================================
+
+  request_held :
+  assert property (disable iff (rst || sched_hold || !armed_q) armed_q && $past(
+      req_valid && !req_ready && !sched_hold
+  ) |-> req_valid && $stable(
+      {req_type, req_arg}
+  ));
+
+  no_request_in_hold :
+  assert property (disable iff (rst || !armed_q) $past(sched_hold) |-> !req_valid);
+
+  // ==========================================================================
+  // Link state and lanes
+  // ==========================================================================
+
+  state_known :
+  assert property (disable iff (rst || !armed_q) !$isunknown(
+      {state, training, link_down, link_active}
+  ));
+
+  down_not_active :
+  assert property (disable iff (rst || !armed_q) !(link_down && link_active));
+
+  training_no_flits :
+  assert property (disable iff (rst || !armed_q) tx_train != '0 |-> !tx_flits && training);
+
+  lane_enable_on_slot :
+  assert property (disable iff (rst || !armed_q) armed_q && !$past(
+      phy_tx_strobe
+  ) |-> $stable(
+      phy_tx_lane_en
+  ));
+
+  lanes_off_in_reset :
+  assert property (armed_q && $past(rst) |-> phy_tx_lane_en == '0);
+
+endmodule
+
+bind jj_power_mgr jj_power_mgr_chk #(
+    .LANES(LANES)
+) u_jj_power_mgr_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .state         (state),
+    .training      (training),
+    .sched_hold    (sched_hold),
+    .req_valid     (ctl.req_valid),
+    .req_ready     (ctl.req_ready),
+    .req_type      (ctl.req_type),
+    .req_arg       (ctl.req_arg),
+    .link_down     (link_down),
+    .link_active   (link_active),
+    .phy_tx_strobe (phy_tx_strobe),
+    .phy_tx_lane_en(phy_tx_lane_en),
+    .tx_train      (lane.tx_train),
+    .tx_flits      (lane.tx_flits)
+);
