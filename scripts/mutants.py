@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : Draw and run one-line RTL mutants
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+SEED = "juja-dll mutants draw 1"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test", "status"]
+HEADER = [
+    "# Deliberate test bugs, applied to copies of the repository only, never to the product",
+    "# Rows stay once committed, later draws only add rows",
+]
+CI_PREFIX = "# ci units:"
+
+# ============================================================================
+# Units and their tests
+# ============================================================================
+
+UNITS = {
+    "jj_sram_sp": ("common", "dv/unit/common/test_jj_sram_sp.py::test_jj_sram_sp[WORDS64-WIDTH256]"),
+    "jj_sync": ("common", "dv/unit/common/test_jj_sync.py::test_jj_sync[8-2]"),
+    "jj_reset_sync": ("common", "dv/unit/common/test_jj_reset_sync.py::test_jj_reset_sync[2]"),
+    "jj_clock_gate": ("common", "dv/unit/common/test_jj_clock_gate.py::test_jj_clock_gate"),
+    "jj_pkg": ("pkg", "dv/unit/pkg/test_pkg.py::test_pkg"),
+    "jj_crc_pipe": ("jj_crc_pipe", "dv/unit/jj_crc_pipe/test_jj_crc_pipe.py::test_jj_crc_pipe"),
+    "jj_tx_packer": ("tx_packer", "dv/unit/tx_packer/test_tx_packer.py::test_tx_packer[4]"),
+    "jj_credit_mgr": ("credit_mgr", "dv/unit/credit_mgr/test_credit_mgr.py::test_credit_mgr[4]"),
+    "jj_rs_enc": ("jj_flit_builder", "dv/unit/jj_flit_builder/test_jj_flit_builder.py::test_jj_flit_builder"),
+    "jj_flit_builder": ("jj_flit_builder", "dv/unit/jj_flit_builder/test_jj_flit_builder.py::test_jj_flit_builder"),
+    "jj_msg_sched": ("jj_msg_sched", "dv/unit/jj_msg_sched/test_jj_msg_sched.py::test_jj_msg_sched[4]"),
+    "jj_replay_buf": ("replay", "dv/unit/replay/test_jj_replay_buf.py::test_jj_replay_buf[256]"),
+    "jj_retry_ctrl": ("replay", "dv/unit/replay/test_jj_retry_ctrl.py::test_jj_retry_ctrl[256]"),
+    "jj_lane_tx": ("lane_tx", "dv/unit/lane_tx/test_jj_lane_tx.py::test_jj_lane_tx[16]"),
+    "jj_lane_align": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
+    "jj_lane_deskew": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
+    "jj_lane_rx": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
+    "jj_fec_dec": ("jj_fec_dec", "dv/unit/jj_fec_dec/test_jj_fec_dec.py::test_jj_fec_dec"),
+    "jj_rx_check": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
+    "jj_reorder_buf": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
+    "jj_rx_unpack": ("rx_unpack", "dv/unit/rx_unpack/test_rx_unpack.py::test_rx_unpack[4]"),
+    "jj_power_mgr": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
+    "jj_apb_cdc": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
+    "jj_regs": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
+}
+
+# ============================================================================
+# Operators
+# ============================================================================
+
+COMPARE = r"(?<![<>=!-])(<|>)(?![<>=])"
+BINARY = r"(?<=\s)([+-])(?=\s)"
+BITWISE = r"(?<![&|])([&|])(?![&|=>-])"
+
+
+def swap_at(text, pattern, table):
+    """One variant per match of pattern, with the match replaced from table."""
+    return [text[: m.start(1)] + table[m.group(1)] + text[m.end(1) :] for m in re.finditer(pattern, text)]
+
+
+def invert_condition(text):
+    match = re.search(r"\bif \(", text)
+    if not match:
+        return []
+    depth, start = 0, match.end() - 1
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return [text[: start + 1] + "!(" + text[start + 1 : index] + ")" + text[index:]]
+    return []
+
+
+def swap_select(text):
+    match = re.fullmatch(r"(.*\?\s*)([^?:]+?)(\s:\s)([^?:]+?)(;?)", text)
+    return [match.group(1) + match.group(4) + match.group(3) + match.group(2) + match.group(5)] if match else []
+
+
+def drop_reset(text, in_reset):
+    match = re.fullmatch(r"(\S+)(\s*<=\s*)(.+);", text)
+    return [f"{match.group(1)}{match.group(2)}{match.group(1)};"] if in_reset and match and match.group(3) != match.group(1) else []
+
+
+OPERATORS = [
+    ("eq_ne", lambda t, r: swap_at(t, r"(==|!=)", {"==": "!=", "!=": "=="})),
+    ("lt_le", lambda t, r: swap_at(t, COMPARE, {"<": "<=", ">": ">="})),
+    ("add_sub", lambda t, r: swap_at(t, BINARY, {"+": "-", "-": "+"})),
+    ("and_or", lambda t, r: swap_at(t, BITWISE, {"&": "|", "|": "&"})),
+    ("land_lor", lambda t, r: swap_at(t, r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("invert_cond", lambda t, r: invert_condition(t)),
+    ("const_flip", lambda t, r: swap_at(t, r"(1'b[01])", {"1'b0": "1'b1", "1'b1": "1'b0"})),
+    ("drop_reset", lambda t, r: drop_reset(t, r)),
+    ("swap_select", lambda t, r: swap_select(t)),
+]
+
+# ============================================================================
+# Candidate lines
+# ============================================================================
+
+SKIP = re.compile(
+    r"^(module|endmodule|import|input|output|inout|parameter|localparam|typedef|logic|wire|reg|int|bit|genvar|"
+    r"function|endfunction|task|package|for |for\(|assert|cover|assume|always|\$|`|[a-z_]+_t\s)"
+)
+CONTROL = set(
+    "state st cnt count counter ptr pointer valid ready ack req take ok timer head tail full empty busy pending "
+    "hole holes window seq credit credits avail seen heard en enable sleep rst link down grant stall start done "
+    "idle wake retry go back base next wait hold level phase lock locked hit error fire strobe last first open "
+    "close used free live addr index rd wr we mode width countdown wcount push pop clear flush discard high "
+    "offset issue restart running training accept drop covered write read release overflow active fault fail sent".split()
+)
+DATAPATH = set(
+    "data payload slot slots byte bytes crc parity par syndrome syndromes span word words flit scram prbs lfsr desc "
+    "descriptor len length chunk sym symbol magnitude rdata wdata tdata stripe rotated rotate beat mark msg field "
+    "fields pad template segment lanes_data value values sum".split()
+)
+
+
+def rtl_files():
+    files = []
+    for folder in ("rtl/tx", "rtl/rx", "rtl/ctrl", "rtl/common"):
+        for path in sorted((ROOT / folder).glob("jj_*.sv")):
+            generated = re.search(r"^// Generated by", path.read_text(), re.M)
+            if path.stem.endswith(("_chk", "_if")) or generated:
+                continue
+            files.append(path)
+    return files
+
+
+def kind_of(code):
+    target = re.match(r"\s*(?:assign\s+)?([\w.\[\]]+)\s*(?:<=|=)(?!=)", code)
+    name = re.sub(r"\[[^\]]*\]", "", target.group(1)) if target else ""
+    target_words = set(re.split(r"[^a-z0-9]+", name.lower())) - {""}
+    line_words = set(re.split(r"[^a-z0-9]+", code.lower()))
+    if target_words & CONTROL:
+        return "control"
+    if target_words & DATAPATH:
+        return "datapath"
+    return "datapath" if line_words & DATAPATH else "control"
+
+
+def candidates(path):
+    """(line number, code, kind, [(operator, new code)]) for each line an operator applies to."""
+    rows, in_reset, in_block = [], False, False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        code = line.split("//")[0].strip()
+        if "/*" in code:
+            in_block = True
+        if in_block:
+            in_block = "*/" not in code
+            continue
+        if re.search(r"\bif \(.*\brst\b", code):
+            in_reset = True
+        elif re.search(r"\belse\b|\bend\b\s*$|always", code):
+            in_reset = False
+        condition = re.search(r"\bif \((.*)\)", code)
+        if not code or SKIP.match(code) or (condition and not re.search(r"[a-z]", condition.group(1))):
+            continue
+        variants = [(name, new) for name, apply in OPERATORS for new in apply(code, in_reset) if new != code]
+        if variants:
+            rows.append((number, code, kind_of(code), variants))
+    return rows
+
+
+# ============================================================================
+# Table
+# ============================================================================
+
+
+def read_table():
+    if not TABLE.exists():
+        return [], []
+    lines = TABLE.read_text().splitlines()
+    ci_units = next((line[len(CI_PREFIX) :].split() for line in lines if line.startswith(CI_PREFIX)), [])
+    body = [line for line in lines if not line.startswith("#")]
+    return list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE)), ci_units
+
+
+def write_table(rows, ci_units):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("\n".join(HEADER + [f"{CI_PREFIX} {' '.join(ci_units)}"]) + "\n")
+        writer = csv.DictWriter(handle, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def random_stream(seed, size=1 << 20):
+    """A fixed byte stream for shuf, so the draw is the same on every machine."""
+    path = WORK / "random_source.bin"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    blocks = (hashlib.sha256(f"{seed}:{index}".encode()).digest() for index in range(size // 32))
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def draw(args):
+    rows, ci_units = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = {}
+    for path in rtl_files():
+        relative = str(path.relative_to(ROOT))
+        for number, code, kind, variants in candidates(path):
+            pool[f"{relative}:{number}"] = (relative, number, code, kind, variants)
+
+    listing = WORK / "candidates.txt"
+    listing.write_text("".join(f"{key}\n" for key in sorted(pool)))
+    order = subprocess.run(["shuf", f"--random-source={random_stream(args.seed)}", str(listing)],
+                           check=True, capture_output=True, text=True).stdout.split()
+
+    quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    next_id = len(rows) + 1
+    for key in order:
+        relative, number, code, kind, variants = pool[key]
+        if quota[kind] == 0 or (relative, code) in taken:
+            continue
+        operators = sorted({name for name, _ in variants})
+        pick = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16)
+        operator = operators[pick % len(operators)]
+        choices = [new for name, new in variants if name == operator]
+        unit, test = UNITS[Path(relative).stem]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": relative, "line": number, "old": code,
+                     "new": choices[(pick >> 8) % len(choices)], "operator": operator, "kind": kind,
+                     "test": test, "status": "pending"})
+        taken.add((relative, code))
+        quota[kind] -= 1
+        next_id += 1
+    write_table(rows, ci_units)
+    print(f"{TABLE.relative_to(ROOT)}: {len(rows)} rows")
+
+
+# ============================================================================
+# Run
+# ============================================================================
+
+
+def repository_files():
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, check=True,
+                             capture_output=True, text=True).stdout.splitlines()
+    return [name for name in listing if (ROOT / name).is_file()]
+
+
+def apply(row, copy):
+    """Write the mutant into the copy, or return why it cannot be placed."""
+    path = copy / row["file"]
+    if not path.exists():
+        return "dropped: file gone"
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, line in enumerate(lines) if line.split("//")[0].strip() == row["old"]]
+    if not matches:
+        return "dropped: line gone"
+    index = min(matches, key=lambda found: abs(found + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = f"{indent}{row['new']}\n"
+    path.write_text("".join(lines))
+    row["line"] = index + 1
+    return None
+
+
+def run_one(row, files, timeout, jobs):
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    for name in files:
+        (copy / name).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, copy / name)
+    problem = apply(row, copy)
+    if problem:
+        return problem, 0.0, row["line"]
+
+    # The runner splits C++ build jobs by this count, as under pytest -n
+    env = dict(os.environ, PYTEST_XDIST_WORKER_COUNT=str(jobs), PYTHONDONTWRITEBYTECODE="1")
+    env.pop("JJ_BUILD_DIR", None)
+    start = time.monotonic()
+    with (copy / "pytest.log").open("w") as log:
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+                                   cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.monotonic() - start, row["line"]
+    elapsed = time.monotonic() - start
+    if code == 0:
+        return "survived", elapsed, row["line"]
+
+    # A failure counts as a kill only if a simulation ran, never for a build error
+    simulated = [log for log in (copy / "build" / "sim").glob("*/*.log") if log.name != "build.log"]
+    if code == 1 and simulated:
+        return "killed", elapsed, row["line"]
+    return "build error", elapsed, row["line"]
+
+
+def run(args):
+    rows, ci_units = read_table()
+    selected = [row for row in rows if not row["status"].startswith("dropped")]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids]
+    else:
+        selected = [row for row in selected if row["unit"] in ci_units]
+    files = repository_files()
+    started = time.monotonic()
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, dict(row), files, args.timeout, args.jobs): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, elapsed, row["line"] = future.result()
+            outcomes[row["id"]] = outcome
+            print(f"{row['id']} {row['unit']:16} {outcome:12} {elapsed:6.0f} s", flush=True)
+
+    failed = []
+    for row in selected:
+        outcome = outcomes[row["id"]]
+        waived = row["status"].startswith("waived")
+        # A row whose line is gone leaves the table, and a later draw adds rows
+        if outcome != "killed" and not outcome.startswith("dropped") and not (outcome == "survived" and waived):
+            failed.append(row["id"])
+        if not args.ci and not (outcome == "survived" and waived):
+            row["status"] = "dropped: does not build" if outcome == "build error" else outcome
+    if not args.ci:
+        write_table(rows, ci_units)
+    print(f"{len(selected)} mutants in {time.monotonic() - started:.0f} s, not killed: {' '.join(failed) or 'none'}")
+    return 1 if args.ci and failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default=SEED)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("-j", "--jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    WORK.mkdir(parents=True, exist_ok=True)
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
