@@ -27,6 +27,8 @@ module jj_pkg_tb
     input  logic                        ts_live,
     output word_t                       ts_word,
     output logic                        ts_valid,
+    input  word_t                       ts_probe,
+    output logic                        ts_probe_valid,
     output scr_t                        seed_out
 );
 
@@ -47,5 +49,6 @@ module jj_pkg_tb
       ts_lane, ts_wcount, ts_width, depth_code_e'(ts_depth), ts_reseed, ts_live
   );
   assign ts_valid = ts_is_valid(ts_word);
+  assign ts_probe_valid = ts_is_valid(ts_probe);
 
 endmodule

@@ -185,6 +185,30 @@ async def training_word(dut):
         assert int(dut.ts_valid.value) == 1
 
 
+@cocotb.test()
+async def training_word_recognition(dut):
+    # A word is a training word only when SYNC matches and CHECK is the
+    # complement of bits 95:64, so each half alone must be refused
+    rng = random.Random(17)
+    sync = 0xB4E21D876A39C5F0
+    for _ in range(60):
+        info = rng.getrandbits(32)
+        good = sync | (info << 64) | ((info ^ 0xFFFFFFFF) << 96)
+        cases = [
+            (good, 1),
+            (good ^ (1 << rng.randrange(64)), 0),
+            (good ^ (1 << rng.randrange(96, 128)), 0),
+            (good ^ (1 << rng.randrange(64, 96)), 0),
+            (rng.getrandbits(128), None),
+        ]
+        for word, expected in cases:
+            if expected is None:
+                expected = int(word & ((1 << 64) - 1) == sync and word >> 96 == ((word >> 64) & 0xFFFFFFFF) ^ 0xFFFFFFFF)
+            dut.ts_probe.value = word
+            await settle()
+            assert int(dut.ts_probe_valid.value) == expected, f"word {word:032x}"
+
+
 def test_pkg():
     runner.run(
         toplevel="jj_pkg_tb",

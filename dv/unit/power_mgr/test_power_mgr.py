@@ -476,6 +476,64 @@ async def reset_in_operation(dut):
     await bring_up(bench, 2, 2, 2)
 
 
+@cocotb.test()
+async def reset_while_training(dut):
+    """A core reset in TRAIN stops the training words, and DISABLED keeps
+    every lane quiet from the first cycle after the reset."""
+    bench = PowerBench(dut, 9)
+    await bench.start(Peer(bench.rng, 2), 2)
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 20, "training")
+    dut.link_en.value = 0
+    dut.rst.value = 1
+    bench.force = {"rst": 1}
+    await bench.step()
+    for _ in range(4):
+        await bench.step()
+        assert int(dut.tx_train.value) == 0, "training words in core reset"
+    bench.force = {}
+    dut.rst.value = 0
+    for cycle in range(20):
+        await bench.step()
+        assert bench.state() == DISABLED
+        assert int(dut.tx_train.value) == 0, f"training words in DISABLED, cycle {cycle}"
+        assert int(dut.tx_flits.value) == 0 and int(dut.phy_tx_lane_en.value) == 0
+
+
+@cocotb.test()
+async def retrain_needs_far_training(dut):
+    """A retrain completes only on the far end's training words of that
+    retrain. Lanes that merely stay aligned end in a training timeout."""
+    bench = PowerBench(dut, 10)
+    peer = Peer(bench.rng, 2)
+    await bench.start(peer, 2, train_timeout=4000)
+    await bring_up(bench, 2, 2, 2)
+
+    # A first retrain with the far end training at LIVE = 1
+    dut.retrain_req.value = 1
+    bench.force = {"retrain_req": 1}
+    await bench.step()
+    bench.force = {}
+    dut.retrain_req.value = 0
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert bench.events["retrain_done"] == 1
+    await bench.run(50)
+
+    # The second one hears nothing but keeps its lanes aligned
+    silent = {"rx_aligned": lane_mask(2), "rx_ts_valid": 0, "rx_ts_lanes": 0, "rx_flit": 0, "peer_valid": 0}
+    dut.retrain_req.value = 1
+    bench.force = {"retrain_req": 1, **silent}
+    await bench.step()
+    bench.force = silent
+    dut.retrain_req.value = 0
+    for _ in range(6000):
+        await bench.step()
+        assert bench.state() != ACTIVE, "retrain completed without far training words"
+        if bench.events["link_down"]:
+            break
+    assert bench.events["link_down"] == 1 and bench.events["retrain_done"] == 1
+    bench.force = {}
+
+
 # ============================================================================
 # pytest items
 # ============================================================================

@@ -330,7 +330,7 @@ async def full_rate_small_packets(dut):
     assert full >= cycles - 2, f"only {full} full flits in {cycles} cycles"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def light_load_latency(dut):
     rng = random.Random("latency")
     bench = PackerBench(dut, rng)
@@ -421,7 +421,7 @@ async def reset_mid_traffic(dut):
     bench.check_delivery()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def link_down_resync(dut):
     """Link-down after 128 slots of a 256-slot packet: the rest is discarded
     and the next marked packet is the first to leave."""
