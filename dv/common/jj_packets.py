@@ -17,6 +17,7 @@ PKT_SLOTS_MAX = 256
 SLOTS_PER_CREDIT = 4
 CREDITS_MIN = 67
 CREDITS_MAX = 1020
+HELD_MAX = 2047  # CREDIT_HELD field, 11 bits
 DESC_PAD = 0
 
 
@@ -240,6 +241,7 @@ class CreditModel:
             "value": [self.value(i) for i in range(self.classes)],
             "changed": [self.changed(i) for i in range(self.classes)],
             "heard": all(self.heard),
+            "held": list(self.held),
             "pending": any(self.changed(i) for i in range(self.classes)),
             "errors": dict(self.errors),
         }
@@ -256,13 +258,16 @@ class CreditModel:
         held_next = []
         release_ok = []
         for i in range(c):
-            ok = min(release[i], self.held[i])
-            if release[i] > self.held[i]:
+            # A release may free what is delivered in the same cycle
+            room = self.held[i] + delivered[i]
+            ok = min(release[i], room)
+            if release[i] > room:
                 errors["release"] = True
             release_ok.append(ok)
-            held_next.append(self.held[i] - ok + delivered[i])
+            held_next.append(room - ok)
             if not link_down and delivered[i] and held_next[i] > self.adv_total[i]:
                 errors["overrun"] = True
+            held_next[i] = min(held_next[i], HELD_MAX)
         for i in range(c):
             if link_down:
                 self.adv_total[i] = adv[i]

@@ -7,6 +7,8 @@ interface jj_enc_flit_if;
 
   // Flit with ACK and MSG at zero, CRC and parity computed that way. The
   // builder issues against LANE_FIFO_DEPTH credits, one returned per pop.
+  // While link_down is high valid and pop stay low, lane transmit empties
+  // its FIFO and the builder takes back all LANE_FIFO_DEPTH credits.
   logic  valid;
   flit_t flit;
   logic  replay;

@@ -26,7 +26,10 @@ module jj_rx_check
     output logic       crc_fail,
     output logic       duplicate,
     output logic       go_back,
-    output logic       window_error
+    output logic       window_error,
+
+    // H, one above the highest new sequence received
+    output seq_t high_seq
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
@@ -337,6 +340,8 @@ module jj_rx_check
       missing <= missing + count_t'(gap) - count_t'(fill);
     end
   end
+
+  assign high_seq = high;
 
   // Released flits leave the map one cycle after the release. A flit set in
   // the same cycle wins, because its slot was freed by that release.

@@ -58,6 +58,9 @@ module jj_rx_check_chk
   frontier_in_window :
   assert property (32'(seq_t'(high - rel_seq)) <= DEPTH);
 
+  high_cleared :
+  assert property ($past(clear) |-> high == '0);
+
   missing_below_frontier :
   assert property (32'(missing) <= 32'(seq_t'(high - rel_seq)));
 

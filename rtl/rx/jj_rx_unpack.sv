@@ -25,7 +25,7 @@ module jj_rx_unpack
     output logic                  rx_tvalid,
     input  logic                  rx_tready,
 
-    // Credits of the packets started in the beat taken one cycle earlier
+    // Credits of the packets started in the beat taken in this cycle
     output logic [CLASSES-1:0][8:0] rx_delivered,
 
     // Invalid descriptor in a released flit, held until link-down or reset
@@ -292,15 +292,13 @@ module jj_rx_unpack
   // ==========================================================================
   // Delivered credits
   // ==========================================================================
+  // Reported in the handshake cycle itself, because the credit manager
+  // checks a release of that cycle against the held count plus this
+  // delivery. The output register holds the sums, so rx_tready only gates
+  // them.
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      if (rst) begin
-        rx_delivered[c] <= '0;
-      end else begin
-        rx_delivered[c] <= out_fire ? out_beat.credits[c] : '0;
-      end
-    end
+  for (genvar c = 0; c < CLASSES; c++) begin : g_delivered
+    assign rx_delivered[c] = out_fire ? out_beat.credits[c] : '0;
   end
 
 endmodule

@@ -18,7 +18,8 @@ module jj_rx_unpack_chk
     input logic [          31:0] rx_tclass,
     input logic                  rx_tabort,
     input logic                  rx_tvalid,
-    input logic                  rx_tready
+    input logic                  rx_tready,
+    input logic [ CLASSES*9-1:0] rx_delivered
 );
 
   default clocking @(posedge clk);
@@ -64,6 +65,14 @@ module jj_rx_unpack_chk
   sop_in_keep :
   assert property (disable iff (rst) rx_tvalid |-> (rx_tsop & ~rx_tkeep) == '0);
 
+  // Credits are reported in the handshake cycle of a beat that starts packets
+  delivered_on_handshake :
+  assert property (disable iff (rst) rx_delivered != '0 |->
+      rx_tvalid && rx_tready && !rx_tabort && rx_tsop != '0);
+
+  delivered_with_start :
+  assert property (disable iff (rst) rx_tvalid && rx_tready && rx_tsop != '0 |-> rx_delivered != '0);
+
   for (genvar s = 0; s < BEAT_SLOTS; s++) begin : g_slot
     class_in_range :
     assert property (disable iff (rst) rx_tvalid && rx_tsop[s] |->
@@ -75,16 +84,17 @@ endmodule
 bind jj_rx_unpack jj_rx_unpack_chk #(
     .CLASSES(CLASSES)
 ) u_jj_rx_unpack_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .link_down (link_down),
-    .flit_valid(flit.valid),
-    .flit_ready(flit.ready),
-    .rx_tdata  (rx_tdata),
-    .rx_tkeep  (rx_tkeep),
-    .rx_tsop   (rx_tsop),
-    .rx_tclass (rx_tclass),
-    .rx_tabort (rx_tabort),
-    .rx_tvalid (rx_tvalid),
-    .rx_tready (rx_tready)
+    .clk         (clk),
+    .rst         (rst),
+    .link_down   (link_down),
+    .flit_valid  (flit.valid),
+    .flit_ready  (flit.ready),
+    .rx_tdata    (rx_tdata),
+    .rx_tkeep    (rx_tkeep),
+    .rx_tsop     (rx_tsop),
+    .rx_tclass   (rx_tclass),
+    .rx_tabort   (rx_tabort),
+    .rx_tvalid   (rx_tvalid),
+    .rx_tready   (rx_tready),
+    .rx_delivered(rx_delivered)
 );

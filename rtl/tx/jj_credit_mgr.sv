@@ -21,9 +21,11 @@ module jj_credit_mgr
     jj_credit_ret_if.mgr ret,
     jj_peer_if.dst       peer,
 
-    // Receive side: credits of packets delivered, and released by the TL
-    input logic [CLASSES-1:0][8:0] rx_delivered,
-    input logic [CLASSES-1:0][6:0] rx_release,
+    // Receive side: credits of packets delivered in this cycle's RX stream
+    // handshake, credits released by the TL, and the held count
+    input  logic [CLASSES-1:0][          8:0] rx_delivered,
+    input  logic [CLASSES-1:0][          6:0] rx_release,
+    output logic [CLASSES-1:0][CREDIT_BITS:0] held_count,
 
     // Init handshake and idle
     output logic peer_heard,
@@ -40,8 +42,8 @@ module jj_credit_mgr
   // ==========================================================================
 
   localparam int unsigned HELD_BITS = CREDIT_BITS + 1;
+  localparam int unsigned AVAIL_BITS = HELD_BITS + 1;
   localparam int unsigned SUM_BITS = CREDIT_BITS + 2;
-  localparam int unsigned RELEASE_BITS = 7;
 
   typedef logic [CREDIT_VALUE_BITS-1:0] value_t;
 
@@ -116,11 +118,24 @@ module jj_credit_mgr
   // is down the returned count follows the advertised total minus that
   // count, so the first CREDIT after link-up grants only free space. A held
   // count above the total, left by a peer overrun, grants nothing.
+  //
+  // A release may free credits delivered in the same cycle. The delivery
+  // comes late, straight from the RX stream handshake, so every result below
+  // is one multi-operand sum after it, and the sign of held + delivery -
+  // release only selects between sums formed in parallel. Sums carry one
+  // bit above AVAIL_BITS as their sign.
+
+  typedef logic [AVAIL_BITS:0] sum_t;
 
   logic [CLASSES-1:0][        HELD_BITS-1:0] held;
   logic [CLASSES-1:0][        HELD_BITS-1:0] held_next;
-  logic [CLASSES-1:0][     RELEASE_BITS-1:0] release_ok;
+  sum_t [CLASSES-1:0]                        held_diff;
+  sum_t [CLASSES-1:0]                        over_diff;
+  sum_t [CLASSES-1:0]                        free_diff;
   logic [CLASSES-1:0][      CREDIT_BITS-1:0] returned;
+  logic [CLASSES-1:0][      CREDIT_BITS-1:0] returned_all;
+  logic [CLASSES-1:0][      CREDIT_BITS-1:0] returned_asked;
+  logic [CLASSES-1:0][      CREDIT_BITS-1:0] returned_down;
   logic [CLASSES-1:0][      CREDIT_BITS-1:0] adv_total;
   logic [CLASSES-1:0][CREDIT_VALUE_BITS-1:0] sent_value;
   logic [CLASSES-1:0]                        sent_once;
@@ -129,11 +144,44 @@ module jj_credit_mgr
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      release_bad[c] = HELD_BITS'(rx_release[c]) > held[c];
-      release_ok[c] = release_bad[c] ? RELEASE_BITS'(held[c]) : rx_release[c];
-      held_next[c] = held[c] - HELD_BITS'(release_ok[c]) + HELD_BITS'(rx_delivered[c]);
-      overrun_bad[c] = !link_down && rx_delivered[c] != '0 &&
-          held_next[c] > HELD_BITS'(adv_total[c]);
+      sum_t held_ext;
+      sum_t delivered_ext;
+      sum_t release_ext;
+      held_ext = sum_t'(held[c]);
+      delivered_ext = sum_t'(rx_delivered[c]);
+      release_ext = sum_t'(rx_release[c]);
+
+      // Held count after the delivery and the release
+      held_diff[c] = held_ext + delivered_ext - release_ext;
+      release_bad[c] = held_diff[c][AVAIL_BITS];
+
+      // A peer overrun saturates the count instead of wrapping it
+      if (release_bad[c]) begin
+        held_next[c] = '0;
+      end else if (held_diff[c][AVAIL_BITS-1]) begin
+        held_next[c] = '1;
+      end else begin
+        held_next[c] = HELD_BITS'(held_diff[c]);
+      end
+
+      // Held count above the advertised total after a delivery
+      over_diff[c] = held_ext + delivered_ext - release_ext - sum_t'(adv_total[c]) - sum_t'(1);
+      overrun_bad[c] = !link_down && rx_delivered[c] != '0 && !release_bad[c] &&
+          !over_diff[c][AVAIL_BITS];
+
+      // Returned count: the release, or all that is held when it asks for more
+      returned_asked[c] = returned[c] + CREDIT_BITS'(rx_release[c]);
+      returned_all[c] = returned[c] + CREDIT_BITS'(held[c]) + CREDIT_BITS'(rx_delivered[c]);
+
+      // Free space while the link is down
+      free_diff[c] = sum_t'(adv_credits[c]) - held_ext - delivered_ext + release_ext;
+      if (release_bad[c]) begin
+        returned_down[c] = adv_credits[c];
+      end else if (free_diff[c][AVAIL_BITS]) begin
+        returned_down[c] = '0;
+      end else begin
+        returned_down[c] = CREDIT_BITS'(free_diff[c]);
+      end
     end
   end
 
@@ -147,6 +195,8 @@ module jj_credit_mgr
     end
   end
 
+  assign held_count = held;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLASSES; c++) begin
       if (rst) begin
@@ -154,10 +204,9 @@ module jj_credit_mgr
         returned[c]  <= adv_credits[c];
       end else if (link_down) begin
         adv_total[c] <= adv_credits[c];
-        returned[c]  <= held_next[c] > HELD_BITS'(adv_credits[c]) ? '0 :
-            adv_credits[c] - CREDIT_BITS'(held_next[c]);
+        returned[c]  <= returned_down[c];
       end else begin
-        returned[c] <= returned[c] + CREDIT_BITS'(release_ok[c]);
+        returned[c] <= release_bad[c] ? returned_all[c] : returned_asked[c];
       end
     end
   end

@@ -15,7 +15,9 @@ module jj_credit_mgr_chk
     input logic [CLASSES-1:0]                  heard,
     input logic [CLASSES-1:0][  CREDIT_BITS:0] held,
     input logic [CLASSES-1:0][CREDIT_BITS-1:0] adv_total,
-    input logic [CLASSES-1:0][            6:0] release_ok,
+    input logic [CLASSES-1:0][            8:0] delivered,
+    input logic [CLASSES-1:0][            6:0] release_in,
+    input logic                                release_error,
     input logic [CLASSES-1:0][CREDIT_BITS-1:0] returned,
     input logic                                overrun_error
 );
@@ -47,6 +49,19 @@ module jj_credit_mgr_chk
     end
   end
 
+  // Release granted: what was asked, or all that is held plus the delivery
+  logic [CLASSES-1:0][11:0] release_ok;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (12'(release_in[c]) > 12'(held[c]) + 12'(delivered[c])) begin
+        release_ok[c] = 12'(held[c]) + 12'(delivered[c]);
+      end else begin
+        release_ok[c] = 12'(release_in[c]);
+      end
+    end
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     // Transmit credits
     consume_covered :
@@ -62,6 +77,17 @@ module jj_credit_mgr_chk
     held_bound :
     assert property (disable iff (rst || link_down || overrun_error || overrun_seen)
         held[c] <= 11'(adv_total[c]));
+
+    // A release above the held count plus the delivery of its cycle is an
+    // error, and the held count follows both
+    release_cut_is_error :
+    assert property (disable iff (rst) release_ok[c] != 12'(release_in[c]) |=> release_error);
+
+    held_follows :
+    assert property (disable iff (rst) 12'(held[c]) + 12'(delivered[c]) < 12'(2048) |=>
+        12'(held[c]) == $past(
+        12'(held[c]) + 12'(delivered[c]) - 12'(release_ok[c])
+    ));
 
     returned_follows_release :
     assert property (disable iff (rst || link_down) ##1 !$past(
@@ -86,7 +112,9 @@ bind jj_credit_mgr jj_credit_mgr_chk #(
     .heard        (heard),
     .held         (held),
     .adv_total    (adv_total),
-    .release_ok   (release_ok),
+    .delivered    (rx_delivered),
+    .release_in   (rx_release),
+    .release_error(release_error),
     .returned     (returned),
     .overrun_error(overrun_error)
 );

@@ -8,6 +8,9 @@ module jj_flit_builder
     input logic clk,
     input logic rst,
 
+    // Link state from the power manager
+    input logic link_down,
+
     jj_payload_if.dst    payload,
     jj_replay_if.builder replay,
     jj_enc_flit_if.src   enc,
@@ -21,6 +24,7 @@ module jj_flit_builder
 
   typedef logic [CREDIT_COUNT_BITS-1:0] fifo_credit_t;
 
+  logic                             flush;
   fifo_credit_t                     credit_q;
   logic                             credit_ok;
   logic                             issue;
@@ -30,6 +34,7 @@ module jj_flit_builder
   logic         [CRC_SPAN_BITS-1:0] select_span_q;
   hdr_t                             select_hdr;
 
+  logic                             rs_valid;
   logic                             crc_valid;
   logic         [CRC_SPAN_BITS-1:0] crc_span;
   logic                             crc_replay;
@@ -40,13 +45,16 @@ module jj_flit_builder
   // Lane FIFO credits
   // ==========================================================================
   // A flit spends its credit when it is taken, so once taken it never waits
-  // inside the pipeline.
+  // inside the pipeline. Link-down drops every flit not yet on the wire.
+  // Lane transmit empties its FIFO and pops nothing while link_down is high,
+  // so the full count is restored here instead of being returned by pops.
 
+  assign flush     = rst || link_down;
   assign credit_ok = credit_q != '0;
   assign issue     = replay.new_take || replay.rep_take;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (flush) begin
       credit_q <= fifo_credit_t'(LANE_FIFO_DEPTH);
     end else begin
       credit_q <= credit_q - fifo_credit_t'(issue) + fifo_credit_t'(enc.pop);
@@ -57,8 +65,8 @@ module jj_flit_builder
   // Source select
   // ==========================================================================
 
-  assign replay.rep_take    = !rst && replay.rep_valid && credit_ok;
-  assign payload.ready      = !rst && replay.new_ok && !replay.rep_valid && credit_ok;
+  assign replay.rep_take    = !flush && replay.rep_valid && credit_ok;
+  assign payload.ready      = !flush && replay.new_ok && !replay.rep_valid && credit_ok;
   assign replay.new_take    = payload.valid && payload.ready;
   assign replay.new_payload = payload.payload;
 
@@ -70,7 +78,7 @@ module jj_flit_builder
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (flush) begin
       select_valid_q <= 1'b0;
     end else begin
       select_valid_q <= issue;
@@ -92,7 +100,7 @@ module jj_flit_builder
       .SIDE_BITS(1)
   ) u_crc_pipe (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (flush),
       .in_valid (select_valid_q),
       .in_span  (select_span_q),
       .in_side  (select_replay_q),
@@ -109,13 +117,16 @@ module jj_flit_builder
 
   jj_rs_enc u_rs_enc (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (flush),
       .in_valid (crc_valid),
       .in_span  ({crc, crc_span}),
       .en       (rs_en),
-      .out_valid(enc.valid),
+      .out_valid(rs_valid),
       .out_flit (enc.flit)
   );
+
+  // The flit finishing in the first cycle of a link-down is dropped as well
+  assign enc.valid = rs_valid && !link_down;
 
   always_ff @(posedge clk) begin
     if (rs_en) begin

@@ -9,6 +9,7 @@ module jj_flit_builder_chk
 ) (
     input logic                             clk,
     input logic                             rst,
+    input logic                             link_down,
     input logic                             payload_valid,
     input logic                             payload_ready,
     input payload_t                         payload_data,
@@ -34,7 +35,7 @@ module jj_flit_builder_chk
   // Checker state
   // ==========================================================================
   // Cycles since reset, saturating, the take history and the flits waiting
-  // in the lane FIFO.
+  // in the lane FIFO. Link-down empties the pipeline and the lane FIFO.
 
   always_ff @(posedge clk) begin
     armed_q <= !rst;
@@ -45,6 +46,9 @@ module jj_flit_builder_chk
       settled_q <= '0;
       queued_q  <= '0;
       issued_q  <= '0;
+    end else if (link_down) begin
+      queued_q <= '0;
+      issued_q <= '0;
     end else begin
       settled_q <= (settled_q == 3'(PIPE_CYCLES)) ? settled_q : settled_q + 3'd1;
       queued_q  <= queued_q + CREDIT_COUNT_BITS'(enc_valid) - CREDIT_COUNT_BITS'(enc_pop);
@@ -60,7 +64,7 @@ module jj_flit_builder_chk
   // ==========================================================================
 
   no_transfer_in_reset :
-  assert property (rst |-> !payload_ready && !new_take && !rep_take);
+  assert property (rst || link_down |-> !payload_ready && !new_take && !rep_take);
 
   controls_known :
   assert property (disable iff (rst) !$isunknown(
@@ -74,7 +78,7 @@ module jj_flit_builder_chk
   assert property (disable iff (rst) new_take |-> new_ok && !rep_valid);
 
   replay_taken :
-  assert property (disable iff (rst) rep_valid && credit != '0 |-> rep_take);
+  assert property (disable iff (rst) !link_down && rep_valid && credit != '0 |-> rep_take);
 
   payload_held :
   assert property (disable iff (rst) armed_q && $past(
@@ -99,6 +103,23 @@ module jj_flit_builder_chk
   fifo_bounded :
   assert property (disable iff (rst) queued_q <= CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
 
+  // Every credit is either free, spent on a flit in the pipeline or spent
+  // on a flit waiting in the lane FIFO
+  credit_conserved :
+  assert property (disable iff (rst || link_down) 32'(credit) + $countones(
+      issued_q
+  ) + 32'(queued_q) == LANE_FIFO_DEPTH);
+
+  // Link-down: nothing leaves, lane transmit returns no credit, and the
+  // full count is back for the first cycle after it
+  link_down_quiet :
+  assert property (disable iff (rst) link_down |-> !enc_valid && !enc_pop);
+
+  credits_restored :
+  assert property (disable iff (rst) $past(
+      link_down
+  ) |-> credit == CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
+
   // ==========================================================================
   // Pipeline
   // ==========================================================================
@@ -106,11 +127,11 @@ module jj_flit_builder_chk
   // enabled only in the cycle it takes that flit.
 
   fixed_latency :
-  assert property (disable iff (rst) settled_q == 3'(PIPE_CYCLES) |->
+  assert property (disable iff (rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
       enc_valid == issued_q[PIPE_CYCLES-1]);
 
   stage_enables :
-  assert property (disable iff (rst) settled_q == 3'(PIPE_CYCLES) |->
+  assert property (disable iff (rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
       {rs_en, crc_stage_en} == issued_q[PIPE_CYCLES-2:0]);
 
 endmodule
@@ -120,6 +141,7 @@ bind jj_flit_builder jj_flit_builder_chk #(
 ) u_jj_flit_builder_chk (
     .clk          (clk),
     .rst          (rst),
+    .link_down    (link_down),
     .payload_valid(payload.valid),
     .payload_ready(payload.ready),
     .payload_data (payload.payload),

@@ -10,6 +10,9 @@ module jj_lane_tx
     input logic clk,
     input logic rst,
 
+    // Link state from the power manager
+    input logic link_down,
+
     jj_enc_flit_if.dst enc,
     jj_stamp_if.lane   stamp,
     jj_lane_ctl_if.tx  ctl,
@@ -93,7 +96,9 @@ module jj_lane_tx
   // ==========================================================================
   // Flit FIFO
   // ==========================================================================
-  // An empty FIFO passes the incoming flit straight to the stamp.
+  // An empty FIFO passes the incoming flit straight to the stamp. While
+  // link_down is high the FIFO is emptied without pops, because the builder
+  // restores all LANE_FIFO_DEPTH credits itself, and only nulls are sent.
 
   logic  [LANE_FIFO_DEPTH-1:0][ENTRY_BITS-1:0] entries;
   logic  [       PTR_BITS-1:0]                 write_ptr;
@@ -109,10 +114,10 @@ module jj_lane_tx
   logic                                        pop_stored;
 
   assign empty = count == '0;
-  assign head_valid = !empty || enc.valid;
+  assign head_valid = !link_down && (!empty || enc.valid);
   assign {head_replay, head_flit} = empty ? {enc.replay, enc.flit} : entries[read_ptr];
   assign take = slot && head_valid;
-  assign push = enc.valid && !(empty && take);
+  assign push = enc.valid && !link_down && !(empty && take);
   assign pop_stored = take && !empty;
   assign enc.pop = take;
 
@@ -127,7 +132,7 @@ module jj_lane_tx
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || link_down) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       count     <= '0;
@@ -161,7 +166,7 @@ module jj_lane_tx
   logic                 head_data;
   seq_t                 head_seq;
 
-  assign null_hdr   = '{data: 1'b0, seq: null_seq, ack: '0, msg: MSG_NOP};
+  assign null_hdr   = '{data: 1'b0, seq: link_down ? '0 : null_seq, ack: '0, msg: MSG_NOP};
   assign stamp_bits = HDR_BITS'({stamp.ack, stamp.msg});
   assign head_data  = head_flit[HDR_DATA_BIT];
   assign head_seq   = head_flit[HDR_SEQ_LSB+:SEQ_BITS];
@@ -184,9 +189,10 @@ module jj_lane_tx
     end
   end
 
-  // Lowest sequence not yet sent, for null headers
+  // Lowest sequence not yet sent, for null headers, 0 from link-down until
+  // the first new data flit
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || link_down) begin
       null_seq <= '0;
     end else if (take && !head_replay && head_data) begin
       null_seq <= head_seq + 1'b1;

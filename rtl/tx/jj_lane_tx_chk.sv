@@ -9,10 +9,13 @@ module jj_lane_tx_chk
 ) (
     input logic                                   clk,
     input logic                                   rst,
+    input logic                                   link_down,
     input logic                                   enc_valid,
     input logic   [               STAMP_BITS-1:0] enc_stamp_bits,
     input logic                                   enc_pop,
     input logic                                   stamp_take,
+    input logic                                   stamp_data,
+    input seq_t                                   null_seq,
     input logic                                   phy_tx_strobe,
     input logic   [          LANES*WORD_BITS-1:0] phy_tx_data,
     input logic   [$clog2(LANE_FIFO_DEPTH+1)-1:0] count,
@@ -40,10 +43,18 @@ module jj_lane_tx_chk
 
   // The builder issues against credits, so a full FIFO never sees a push
   no_push_when_full :
-  assert property (enc_valid && 32'(count) == LANE_FIFO_DEPTH |-> enc_pop);
+  assert property (enc_valid && !link_down && 32'(count) == LANE_FIFO_DEPTH |-> enc_pop);
 
   pop_only_from_head :
   assert property (enc_pop |-> count != '0 || enc_valid);
+
+  // Link-down empties the FIFO without pops, because the builder restores
+  // its LANE_FIFO_DEPTH credits itself, and nulls restart at SEQ 0
+  no_pop_in_link_down :
+  assert property (link_down |-> !enc_pop && !(stamp_take && stamp_data));
+
+  emptied_by_link_down :
+  assert property ($past(link_down) |-> count == '0 && null_seq == '0);
 
   builder_fields_zero :
   assert property (enc_valid |-> enc_stamp_bits == '0);
@@ -83,10 +94,13 @@ bind jj_lane_tx jj_lane_tx_chk #(
 ) u_jj_lane_tx_chk (
     .clk           (clk),
     .rst           (rst),
+    .link_down     (link_down),
     .enc_valid     (enc.valid),
     .enc_stamp_bits(enc.flit[HDR_LSB+:STAMP_BITS]),
     .enc_pop       (enc.pop),
     .stamp_take    (stamp.take),
+    .stamp_data    (stamp.data),
+    .null_seq      (null_seq),
     .phy_tx_strobe (phy_tx_strobe),
     .phy_tx_data   (phy_tx_data),
     .count         (count),

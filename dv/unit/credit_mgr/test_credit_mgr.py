@@ -104,6 +104,7 @@ class CreditBench:
             "value": unpack(int(dut.ret_value.value), 8, c),
             "changed": [bool(bit) for bit in unpack(int(dut.ret_changed.value), 1, c)],
             "heard": bool(int(dut.peer_heard.value)),
+            "held": unpack(int(dut.held_count.value), 11, c),
             "pending": bool(int(dut.return_pending.value)),
             "errors": {
                 "return": bool(int(dut.return_error.value)),
@@ -186,7 +187,7 @@ async def random_exchange(dut):
                 if rng.random() < 0.01:
                     delivered[i] = rng.randint(1, 256)
             if rng.random() < 0.4:
-                release[i] = rng.randint(0, min(64, model.held[i]))
+                release[i] = rng.randint(0, min(64, model.held[i] + delivered[i]))
                 if rng.random() < 0.01:
                     release[i] = rng.randint(0, 64)
         sent = [int(rng.random() < 0.2) for _ in range(classes)]
@@ -276,6 +277,53 @@ async def protocol_errors(dut):
     await bench.step(link_down=1)
     await bench.step()
     assert bench.outputs()["value"] == [0] * classes
+
+
+@cocotb.test()
+async def release_with_delivery(dut):
+    """A release is checked against the held count plus the delivery of the
+    same cycle: a packet delivered and released in one cycle is no error,
+    and its credits are returned at once."""
+    rng = random.Random("same-cycle")
+    classes = int(dut.CLASSES.value)
+    bench = CreditBench(dut, rng, [400] * classes)
+    await bench.start()
+    await bench.step(link_down=1)
+    await bench.step()
+    assert bench.outputs()["held"] == [0] * classes
+    assert bench.outputs()["value"] == [100] * classes
+
+    # Held 0, delivered 8 and released 8 in one cycle
+    await bench.step(delivered=[8] * classes, release=[8] * classes)
+    await bench.step()
+    assert not bench.events["release"], "release of a same-cycle delivery flagged"
+    assert bench.outputs()["held"] == [0] * classes
+    assert bench.outputs()["value"] == [102] * classes
+
+    # Held 5, delivered 3 and released 8: exactly the sum
+    await bench.step(delivered=[5] * classes)
+    await bench.step(delivered=[3] * classes, release=[8] * classes)
+    await bench.step()
+    assert not bench.events["release"]
+    assert bench.outputs()["held"] == [0] * classes
+    assert bench.outputs()["value"] == [104] * classes
+
+    # One credit above held plus delivery: error, and only the sum is freed
+    await bench.step(delivered=[4] * classes)
+    await bench.step(delivered=[2] * classes, release=[7] * classes)
+    await bench.step()
+    assert bench.events["release"] == 1
+    assert bench.outputs()["held"] == [0] * classes
+    assert bench.outputs()["value"] == [105] * classes
+
+    # The held count reads back what is delivered and not released
+    for _ in range(3):
+        await bench.step(delivered=[64] * classes, release=[1] * classes)
+    await bench.step()
+    assert bench.outputs()["held"] == [189] * classes
+    await bench.step(link_down=1, release=[9] * classes)
+    await bench.step()
+    assert bench.outputs()["held"] == [180] * classes
 
 
 # ============================================================================

@@ -7,6 +7,7 @@ module jj_flit_builder_tb
 (
     input logic clk,
     input logic rst,
+    input logic link_down,
 
     input  logic     payload_valid,
     output logic     payload_ready,
@@ -55,6 +56,7 @@ module jj_flit_builder_tb
   jj_flit_builder u_jj_flit_builder (
       .clk         (clk),
       .rst         (rst),
+      .link_down   (link_down),
       .payload     (payload_port.dst),
       .replay      (replay_port.builder),
       .enc         (enc_port.src),

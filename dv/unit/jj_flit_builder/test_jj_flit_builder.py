@@ -76,6 +76,8 @@ class Bench:
 
         # Stimulus knobs
         self.reset = False
+        self.link_down = False
+        self.link_downs = 0
         self.payload_rate = 1.0
         self.new_ok_rate = 1.0
         self.replay_rate = 0.0
@@ -95,6 +97,7 @@ class Bench:
     def drive_idle(self):
         dut = self.dut
         dut.rst.value = 1
+        dut.link_down.value = 0
         dut.payload_valid.value = 0
         dut.payload.value = 0
         dut.new_ok.value = 0
@@ -121,14 +124,17 @@ class Bench:
             assert len(self.fifo) <= FIFO_DEPTH, "lane FIFO overflow"
             self.checked += 1
 
-        # Lane transmit pops, falling through when the FIFO was empty
-        pop = bool(self.fifo) and not self.reset and random.random() < self.pop_rate
+        # Lane transmit pops, falling through when the FIFO was empty, and
+        # pops nothing in link-down
+        flush = self.reset or self.link_down
+        pop = bool(self.fifo) and not flush and random.random() < self.pop_rate
         if pop:
             self.fifo.popleft()
         dut.enc_pop.value = int(pop)
 
         # Packer offer, held until taken
         dut.rst.value = int(self.reset)
+        dut.link_down.value = int(self.link_down)
         if self.offer is None and random.random() < self.payload_rate:
             self.offer = self.payload_source()
         dut.payload_valid.value = int(self.offer is not None)
@@ -154,18 +160,22 @@ class Bench:
         # Engine stages enabled only for the flit each one takes
         stage_en = int(dut.crc_stage_en.value)
         enables = [bool(stage_en & 1), bool(stage_en & 2), bool(stage_en & 4), bool(int(dut.rs_en.value))]
-        expected_enables = [False] * 4 if self.reset else took[-1:-5:-1]
+        expected_enables = [False] * 4 if flush else took[-1:-5:-1]
         assert enables == expected_enables, f"stage enables {enables}, takes {took[::-1]}"
 
+        # Link-down drops the flit that would leave in this cycle
+        if self.link_down:
+            assert not int(dut.enc_valid.value), "flit presented in link-down"
+
         # Source select against the credit rule
-        credit = self.credits > 0 and not self.reset
+        credit = self.credits > 0 and not flush
         rep_take = bool(int(dut.rep_take.value))
         new_take = bool(int(dut.new_take.value))
         ready = bool(int(dut.payload_ready.value))
         assert rep_take == (rep_valid and credit), f"rep_take {rep_take}, credits {self.credits}"
         assert ready == (new_ok and not rep_valid and credit), f"ready {ready}, credits {self.credits}"
         assert new_take == (ready and self.offer is not None)
-        if (rep_valid or self.offer is not None) and not credit and not self.reset:
+        if (rep_valid or self.offer is not None) and not credit and not flush:
             self.stalls += 1
 
         took_now = rep_take or new_take
@@ -187,6 +197,14 @@ class Bench:
             self.history.extend([False] * LATENCY)
             self.credits = FIFO_DEPTH
             self.offer = None
+            self.replay_offer = None
+        elif self.link_down:
+            # Every flit not on the wire is dropped and every credit is back,
+            # while the packer keeps its offer
+            self.fifo.clear()
+            self.expected.clear()
+            self.history.extend([False] * LATENCY)
+            self.credits = FIFO_DEPTH
             self.replay_offer = None
         else:
             self.history.append(took_now)
@@ -291,6 +309,39 @@ async def replay_priority(dut):
     await bench.drain()
     dut._log.info("%d flits checked, %d replays", bench.checked, bench.replays)
     assert bench.replays > 200
+
+
+@cocotb.test()
+async def link_down_mid_traffic(dut):
+    """Link-down with the pipeline and the lane FIFO full drops every flit
+    not yet on the wire, takes nothing while it lasts, and leaves exactly
+    LANE_FIFO_DEPTH credits, so full rate resumes at once."""
+    bench = Bench(dut)
+    await bench.start()
+    for phase in range(30):
+        bench.payload_rate = random.choice([0.3, 1.0])
+        bench.replay_rate = random.choice([0.0, 0.2, 1.0])
+        bench.pop_rate = random.choice([0.0, 0.3, 0.9])
+        for _ in range(random.randint(5, 60)):
+            await bench.cycle()
+
+        bench.link_down = True
+        for _ in range(random.randint(1, 6)):
+            await bench.cycle()
+            assert not int(dut.payload_ready.value) and not int(dut.rep_take.value), "flit taken in link-down"
+        bench.link_down = False
+        bench.link_downs += 1
+
+        # Back to full rate: a take in every cycle, nothing lost or doubled
+        bench.payload_rate = 1.0
+        bench.replay_rate = 0.0
+        bench.pop_rate = 1.0
+        takes = bench.takes
+        for _ in range(3 * FIFO_DEPTH):
+            await bench.cycle()
+        assert bench.takes - takes == 3 * FIFO_DEPTH, "full rate did not resume after link-down"
+    await bench.drain()
+    dut._log.info("%d flits checked over %d link-downs", bench.checked, bench.link_downs)
 
 
 # ============================================================================

@@ -88,6 +88,7 @@ module jj_lane_rx_tb
   ) u_lane_tx (
       .clk          (clk),
       .rst          (rst),
+      .link_down    (1'b0),
       .enc          (enc),
       .stamp        (stamp),
       .ctl          (ctl),

@@ -9,6 +9,7 @@ module jj_lane_tx_tb
 ) (
     input logic clk,
     input logic rst,
+    input logic link_down,
 
     input  logic                 enc_valid,
     input  logic [FLIT_BITS-1:0] enc_flit,
@@ -59,6 +60,7 @@ module jj_lane_tx_tb
   ) u_lane_tx (
       .clk          (clk),
       .rst          (rst),
+      .link_down    (link_down),
       .enc          (enc),
       .stamp        (stamp),
       .ctl          (ctl),

@@ -69,6 +69,8 @@ class Harness:
         self.width = 2
         self.depth = 256
         self.live = 0
+        self.link_down = 0
+        self.after_down = False
         self.stats = collections.Counter()
         self.restart()
 
@@ -87,6 +89,7 @@ class Harness:
 
     def drive_idle(self):
         dut = self.dut
+        dut.link_down.value = 0
         dut.enc_valid.value = 0
         dut.enc_flit.value = 0
         dut.enc_replay.value = 0
@@ -111,8 +114,10 @@ class Harness:
         self.cycle += 1
 
         strobe = next(self.strobe)
-        offer = None if in_reset else self.builder.offer()
+        link_down = self.link_down and not in_reset
+        offer = None if in_reset or link_down else self.builder.offer()
         dut.rst.value = int(in_reset)
+        dut.link_down.value = int(link_down)
         ack = self.rng.randrange(1024)
         msg = self.rng.randrange(2048)
         dut.phy_tx_strobe.value = strobe
@@ -138,6 +143,22 @@ class Harness:
             assert pop == 0 and take == 0, "transfer taken in reset"
             return
 
+        # Link-down: queued flits dropped without pops, nulls restart at SEQ 0
+        if link_down:
+            assert pop == 0, "pop in link-down would return a credit twice"
+            assert not (take and data), "flit sent in link-down"
+            self.builder.reset()
+            self.builder.seq = 0
+            self.pushed = {}
+            self.null_seq = 0
+            self.after_down = True
+            if take:
+                self.expected.append((lm.null_flit(0, ack, msg), None))
+                self.stats["null"] += 1
+                self.stats["null_in_link_down"] += 1
+            self.check_wire(strobe, wire)
+            return
+
         # Flit FIFO and stamp
         if offer is not None:
             self.pushed[id(offer)] = (self.cycle, not self.builder.queue)
@@ -152,13 +173,18 @@ class Harness:
                 self.builder.credits += 1
                 if not replay:
                     self.null_seq = (lm.flit_seq(flit) + 1) & lm.SEQ_MASK
+                    self.after_down = False
                 self.expected.append((lm.stamp(flit, ack, msg), self.pushed.pop(id(entry), None)))
                 self.stats["replay" if replay else "data"] += 1
             else:
                 self.expected.append((lm.null_flit(self.null_seq, ack, msg), None))
                 self.stats["null"] += 1
+                self.stats["null_after_link_down"] += int(self.after_down)
 
-        # Wire words taken by the PHY
+        self.check_wire(strobe, wire)
+
+    def check_wire(self, strobe, wire):
+        """Wire words taken by the PHY."""
         if strobe:
             words = [(wire >> (lm.WORD_BITS * lane)) & lm.WORD_MASK for lane in range(self.lanes)]
             flit = self.wire.word(words)
@@ -269,6 +295,44 @@ async def fall_through_latency(dut):
 
 
 @cocotb.test()
+async def link_down_under_traffic(dut):
+    """Link-down with the FIFO full and flits still running: queued flits
+    never reach the wire, nulls carry SEQ 0 from the link-down until the
+    first new data flit, and the builder's credit count stays exact."""
+    harness = Harness(dut, seed=23)
+    await harness.start()
+    lanes = harness.lanes
+    downs = 0
+    for round_index, width in enumerate(lm.widths_for(lanes) * 3):
+        harness.flits = 0
+        harness.train = lanes_mask(width)
+        harness.width = width
+        await harness.run(40)
+        harness.flits = 1
+        harness.train = 0
+        harness.builder.rate = 1.0
+        harness.builder.replay_rate = 0.1
+        harness.strobe = lm.strobe_pattern(harness.rng, harness.rng.choice(["gap16", "random"]))
+        await harness.run(harness.rng.randint(30, 200))
+
+        # Down for 1 to 4 cycles while the lanes still carry flits
+        harness.link_down = 1
+        await harness.run(harness.rng.randint(1, 4))
+        harness.link_down = 0
+        downs += 1
+
+        # Light traffic first, so nulls before the first data flit show SEQ 0
+        harness.builder.rate = 0.02
+        await harness.run(60)
+        harness.builder.rate = 0.5
+        await harness.run(200)
+
+    stats = harness.stats
+    dut._log.info("%d link-downs, flits: %s", downs, dict(stats))
+    assert stats["null_in_link_down"] > 0 and stats["null_after_link_down"] > 0 and stats["checked"] > 300
+
+
+@cocotb.test()
 async def training_lane_below_width(dut):
     """The checker rejects a flit lane that is also asked to train."""
     harness = Harness(dut, seed=3)
@@ -288,7 +352,7 @@ async def training_lane_below_width(dut):
 
 @pytest.mark.parametrize("lanes", [4, 8, 16])
 def test_jj_lane_tx(lanes):
-    for testcase in ("traffic_at_every_width", "fall_through_latency"):
+    for testcase in ("traffic_at_every_width", "fall_through_latency", "link_down_under_traffic"):
         run(
             "jj_lane_tx_tb",
             "test_jj_lane_tx",

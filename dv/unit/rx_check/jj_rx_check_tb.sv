@@ -47,6 +47,7 @@ module jj_rx_check_tb
     output logic             duplicate,
     output logic             go_back,
     output logic             window_error,
+    output seq_t             high_seq,
     output logic             overflow,
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep
@@ -96,7 +97,8 @@ module jj_rx_check_tb
       .crc_fail       (crc_fail),
       .duplicate      (duplicate),
       .go_back        (go_back),
-      .window_error   (window_error)
+      .window_error   (window_error),
+      .high_seq       (high_seq)
   );
 
   jj_reorder_buf #(

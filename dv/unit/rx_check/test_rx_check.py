@@ -141,6 +141,8 @@ class Bench:
 
         ack = int(dut.ack.value)
         assert ack == (self.released - 1) % SEQ_SPACE, f"cycle {cycle}: ack {ack}, released {self.released}"
+        high = int(dut.high_seq.value)
+        assert high == self.tracker.high, f"cycle {cycle}: H {high}, model {self.tracker.high}"
         assert int(dut.overflow.value) == 0, f"cycle {cycle}: reorder overflow"
         self.log.crc_fails += expected.crc_fail
         self.log.duplicates += expected.duplicate
@@ -252,6 +254,10 @@ class Bench:
         assert self.released == self.config.total, f"released {self.released} of {self.config.total}"
         await self.run(2 * HOLE_TIMEOUT)
         assert self.released == self.config.total
+
+        # Nothing missing, so H is the next sequence to release
+        high = int(self.dut.high_seq.value)
+        assert high == self.config.total % SEQ_SPACE, f"H {high} after {self.config.total} flits"
 
     def go_backs(self):
         return [entry for entry in self.log.requests if entry[1]]
@@ -484,6 +490,30 @@ async def reorder_full(dut):
     await bench.run(3000)
     await bench.drain()
     assert bench.log.window_errors > 0 and bench.go_backs()
+
+
+@cocotb.test()
+async def high_reports_gap(dut):
+    """H runs ahead of R while a hole holds R, equals R once every flit is
+    released, and returns to 0 at link-down."""
+    config = SenderConfig(total=300, window=int(dut.DEPTH.value), reverse_selective=3)
+    config.faults = {40: [0], 42: [0], 44: [0]}
+    bench = await make_bench(dut, config, seed=21)
+    ahead = 0
+    for _ in range(DRAIN_LIMIT):
+        if bench.released > 40:
+            break
+        if bench.released == 40:
+            ahead = max(ahead, (int(dut.high_seq.value) - 40) % SEQ_SPACE)
+        await bench.run(1)
+    assert ahead > 5, f"H ran only {ahead} ahead of the hole at 40"
+    await bench.drain()
+    assert int(dut.high_seq.value) == 300
+
+    bench.policy.clear = lambda cycle: "link_down"
+    await bench.run(2)
+    bench.policy.clear = None
+    assert int(dut.high_seq.value) == 0, "H not cleared by link-down"
 
 
 @cocotb.test()

@@ -63,7 +63,7 @@ class UnpackBench:
         self.open_after = deque()
         self.beats = []
         self.aborts = 0
-        self.pending_credits = None
+        self.taken_credits = None
 
     def add_packets(self, packets, early_close=0.3):
         for slots in pack_flits(self.rng, packets, early_close):
@@ -88,13 +88,6 @@ class UnpackBench:
         dut = self.dut
         flushed = self.rst or self.link_down
 
-        # Credits reported for the beat taken last cycle
-        report = [(int(dut.rx_delivered.value) >> (9 * i)) & 0x1FF for i in range(self.classes)]
-        if not self.rst:
-            expected = self.pending_credits or [0] * self.classes
-            assert report == expected, f"cycle {self.cycle}: credits {report}, expected {expected}"
-        self.pending_credits = None
-
         if int(dut.flit_ready.value):
             assert not flushed, "flit taken in reset or link-down"
             if self.offer is not None:
@@ -107,6 +100,13 @@ class UnpackBench:
         if int(dut.rx_tvalid.value) and self.ready and not self.rst:
             self.check_beat()
 
+        # Credits of the beat taken in this cycle, reported in the same cycle
+        report = [(int(dut.rx_delivered.value) >> (9 * i)) & 0x1FF for i in range(self.classes)]
+        if not self.rst:
+            expected = self.taken_credits or [0] * self.classes
+            assert report == expected, f"cycle {self.cycle}: credits {report}, expected {expected}"
+        self.taken_credits = None
+
     def check_beat(self):
         dut = self.dut
         keep = int(dut.rx_tkeep.value)
@@ -117,7 +117,7 @@ class UnpackBench:
             assert self.open_packet, "abort without a partly delivered packet"
             self.aborts += 1
             self.open_packet = False
-            self.pending_credits = [0] * self.classes
+            self.taken_credits = [0] * self.classes
             return
         assert self.expected, f"cycle {self.cycle}: unexpected beat"
         beat = self.expected.popleft()
@@ -131,7 +131,7 @@ class UnpackBench:
         assert cls & cls_mask == beat["cls"], f"beat {len(self.beats)}: class {cls:#x}, expected {beat['cls']:#x}"
         assert slots == beat["slots"], f"beat {len(self.beats)}: data differs"
         self.beats.append(beat)
-        self.pending_credits = beat["credits"]
+        self.taken_credits = beat["credits"]
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -277,6 +277,30 @@ async def invalid_descriptor_stops(dut):
     assert int(dut.desc_error.value) == 0
     bench.add_packets([make_packet(rng, bench.classes) for _ in range(5)])
     await bench.drain(100)
+
+
+@cocotb.test()
+async def delivery_in_handshake_cycle(dut):
+    """A 12-slot packet (3 credits) waits with rx_tready low. Its credits
+    are reported in the cycle in which the beat is taken and in no other."""
+    rng = random.Random("handshake")
+    bench = UnpackBench(dut, rng)
+    await bench.start()
+    bench.ready_chance = 0.0
+    cls = bench.classes - 1
+    bench.add_packets([make_packet(rng, bench.classes, length=12, cls=cls)], early_close=1)
+    for _ in range(8):
+        await bench.step()
+        assert int(dut.rx_delivered.value) == 0, "credits reported before the handshake"
+    assert int(dut.rx_tvalid.value), "beat not presented"
+
+    bench.ready_chance = 1.0
+    await bench.step()
+    assert bench.beats, "beat not taken"
+    assert int(dut.rx_delivered.value) == 3 << (9 * cls), f"credits {int(dut.rx_delivered.value):#x} in the handshake cycle"
+    for _ in range(3):
+        await bench.step()
+        assert int(dut.rx_delivered.value) == 0, "credits reported again after the handshake"
 
 
 # ============================================================================
