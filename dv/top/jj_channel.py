@@ -1,0 +1,562 @@
+# ============================================================================
+# jj_channel.py : Lane channel between two link ends
+# ============================================================================
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+
+# ============================================================================
+# Wire constants
+# ============================================================================
+
+WORD_BITS = 128
+WORD_MASK = (1 << WORD_BITS) - 1
+FLIT_BYTES = 256
+FLIT_CHUNKS = 16
+SEQ_MOD = 1024
+CRC_SPAN = 244
+TS_SYNC = 0xB4E21D876A39C5F0
+SKEW_MAX = 8
+DEFAULT_DELAY = 8
+WIDTH_OF_CODE = {1: 2, 2: 4, 3: 8, 4: 16}
+CODE_OF_WIDTH = {2: 1, 4: 2, 8: 3, 16: 4}
+
+# ============================================================================
+# CRC-64, table-driven for speed and checked against the bitwise reference
+# ============================================================================
+
+CRC_POLY = 0x42F0E1EBA9EA3693
+CRC_MASK = (1 << 64) - 1
+
+
+def _crc_table():
+    table = []
+    for byte in range(256):
+        register = byte << 56
+        for _ in range(8):
+            register = (((register << 1) ^ CRC_POLY) if register >> 63 else register << 1) & CRC_MASK
+        table.append(register)
+    return table
+
+
+CRC_TABLE = _crc_table()
+
+
+def crc64(data):
+    register = CRC_MASK
+    for byte in data:
+        register = ((register << 8) & CRC_MASK) ^ CRC_TABLE[(register >> 56) ^ byte]
+    return register ^ CRC_MASK
+
+
+# ============================================================================
+# GF(2^8), field polynomial 0x11D
+# ============================================================================
+
+GF_EXP = [0] * 512
+GF_LOG = [0] * 256
+_value = 1
+for _power in range(255):
+    GF_EXP[_power] = _value
+    GF_LOG[_value] = _power
+    _value <<= 1
+    if _value & 0x100:
+        _value ^= 0x11D
+for _power in range(255, 512):
+    GF_EXP[_power] = GF_EXP[_power - 255]
+GF_TIMES2 = [((v << 1) ^ 0x11D) if v & 0x80 else (v << 1) for v in range(256)]
+
+
+def syndromes(raw, codeword):
+    """(S0, S1) of one codeword of a 256-byte flit: c(1) and c(2)."""
+    s0 = s1 = 0
+    for byte in raw[codeword::2]:
+        s0 ^= byte
+        s1 = GF_TIMES2[s1] ^ byte
+    return s0, s1
+
+
+@dataclass
+class FecOutcome:
+    """What the receiver's decoder does with one received flit."""
+
+    corrected: int = 0
+    uncorrectable: bool = False
+    crc_fail: bool = False
+    miscorrected: bool = False
+    residual: bool = False
+
+
+def decode_codeword(raw, codeword):
+    """(status, byte, value) of one codeword, per the syndrome table.
+
+    status is "clean", "corrected" or "uncorrectable"; a correction XORs
+    value into flit byte byte.
+    """
+    s0, s1 = syndromes(raw, codeword)
+    if s0 == 0 and s1 == 0:
+        return "clean", None, 0
+    if s0 == 0 or s1 == 0:
+        return "uncorrectable", None, 0
+    p = (GF_LOG[s1] - GF_LOG[s0]) % 255
+    if p > 127:
+        return "uncorrectable", None, 0
+    return "corrected", codeword + 2 * (127 - p), s0
+
+
+def decode(received, sent):
+    """Decoder outcome for a received flit, given the flit that was sent.
+
+    Follows the syndrome table of the specification for each codeword, then
+    checks the CRC of the corrected flit.
+    """
+    raw = bytearray(received.to_bytes(FLIT_BYTES, "little"))
+    outcome = FecOutcome()
+    fixes = []
+    for codeword in (0, 1):
+        status, byte, value = decode_codeword(raw, codeword)
+        if status == "uncorrectable":
+            outcome.uncorrectable = True
+        elif status == "corrected":
+            fixes.append((byte, value))
+            outcome.corrected += 1
+    for byte, value in fixes:
+        raw[byte] ^= value
+    if outcome.uncorrectable:
+        outcome.crc_fail = True
+        return outcome
+    corrected = int.from_bytes(raw, "little")
+    stored = int.from_bytes(raw[CRC_SPAN:CRC_SPAN + 8], "little")
+    outcome.crc_fail = crc64(raw[:CRC_SPAN]) != stored
+    outcome.residual = corrected != sent
+    outcome.miscorrected = outcome.residual and outcome.corrected > 0
+    return outcome
+
+
+# ============================================================================
+# Scrambler and training words
+# ============================================================================
+
+
+def _serial(state):
+    mask = 0
+    for bit in range(WORD_BITS):
+        top = (state >> 30) & 1
+        mask |= top << bit
+        state = ((state << 1) & 0x7FFFFFFF) | (top ^ ((state >> 27) & 1))
+    return mask, state
+
+
+def _byte_tables():
+    columns = [_serial(1 << bit) for bit in range(31)]
+    masks, states = [], []
+    for part in range(4):
+        mask_row, state_row = [], []
+        for value in range(256):
+            mask = state = 0
+            for bit in range(8):
+                position = 8 * part + bit
+                if position < 31 and (value >> bit) & 1:
+                    mask ^= columns[position][0]
+                    state ^= columns[position][1]
+            mask_row.append(mask)
+            state_row.append(state)
+        masks.append(mask_row)
+        states.append(state_row)
+    return masks, states
+
+
+MASK_TABLE, STATE_TABLE = _byte_tables()
+
+
+def scrambler_seed(lane):
+    return 0x7FFFFFFF ^ ((lane << 24) & 0x7FFFFFFF)
+
+
+def scrambler_step(state):
+    """(mask of the next word, state after it)."""
+    b0, b1, b2, b3 = state & 0xFF, (state >> 8) & 0xFF, (state >> 16) & 0xFF, state >> 24
+    mask = MASK_TABLE[0][b0] ^ MASK_TABLE[1][b1] ^ MASK_TABLE[2][b2] ^ MASK_TABLE[3][b3]
+    nxt = STATE_TABLE[0][b0] ^ STATE_TABLE[1][b1] ^ STATE_TABLE[2][b2] ^ STATE_TABLE[3][b3]
+    return mask, nxt
+
+
+assert scrambler_step(scrambler_seed(0)) == (0x0E3800001F800000380000007FFFFFFF, 0x0000FFF0)
+assert scrambler_step(scrambler_seed(3)) == _serial(0x7CFFFFFF)
+
+
+def training_fields(word):
+    """Fields of a training word, or None when the word is not one."""
+    if word & 0xFFFFFFFFFFFFFFFF != TS_SYNC:
+        return None
+    fields = (word >> 64) & 0xFFFFFFFF
+    if word >> 96 != (~fields & 0xFFFFFFFF):
+        return None
+    return {
+        "lane": fields & 0x1F,
+        "wcount": (fields >> 5) & 0x1F,
+        "width": (fields >> 10) & 0x7,
+        "depth": (fields >> 13) & 0x3,
+        "reseed": (fields >> 15) & 1,
+        "live": (fields >> 16) & 1,
+        "reserved": (fields >> 17) & 0x7FFF,
+    }
+
+
+def training_word(lane, wcount, width_code, depth_code, reseed, live):
+    fields = (lane & 0x1F) | ((wcount & 0x1F) << 5) | ((width_code & 7) << 10)
+    fields |= ((depth_code & 3) << 13) | ((reseed & 1) << 15) | ((live & 1) << 16)
+    return TS_SYNC | (fields << 64) | ((~fields & 0xFFFFFFFF) << 96)
+
+
+assert training_word(3, 9, 4, 2, 1, 1) == 0xFFFE2EDC0001D123B4E21D876A39C5F0
+
+# ============================================================================
+# Flit fields
+# ============================================================================
+
+
+def header_fields(flit):
+    header = flit & 0xFFFFFFFF
+    return {"data": header >> 31, "seq": (header >> 21) & 0x3FF,
+            "ack": (header >> 11) & 0x3FF, "msg": header & 0x7FF}
+
+
+def flit_payload(flit):
+    return (flit >> 32) & ((1 << 1920) - 1)
+
+
+def flit_is_sealed(flit):
+    """CRC and both RS syndromes of a flit are as sent by a correct end."""
+    raw = flit.to_bytes(FLIT_BYTES, "little")
+    if crc64(raw[:CRC_SPAN]) != int.from_bytes(raw[CRC_SPAN:CRC_SPAN + 8], "little"):
+        return False
+    return syndromes(raw, 0) == (0, 0) and syndromes(raw, 1) == (0, 0)
+
+
+# ============================================================================
+# Records
+# ============================================================================
+
+
+@dataclass
+class WireFlit:
+    """One flit as its transmitter put it on the lanes."""
+
+    index: int
+    flit: int
+    width: int
+    first_cycle: int
+    last_cycle: int
+    error: int = 0
+    outcome: FecOutcome = field(default_factory=FecOutcome)
+    sealed: bool = True
+    arrive_cycle: int = -1
+
+    @property
+    def header(self):
+        return header_fields(self.flit)
+
+    @property
+    def data(self):
+        return bool(self.flit >> 31)
+
+    @property
+    def seq(self):
+        return (self.flit >> 21) & 0x3FF
+
+    @property
+    def corrupted(self):
+        return self.error != 0
+
+
+@dataclass
+class ErrorPlan:
+    """Impairments applied to the flit words of one direction.
+
+    symbol_prob: chance per flit of single-symbol errors (at most one per
+    codeword, so FEC corrects them). bit_rate: independent bit errors per
+    flit bit. burst_prob, burst_bits: chance per flit of one burst of that
+    many consecutive bits on one lane word. forced maps a wire flit index
+    to an error vector in flit coordinates, and forced_seq maps the SEQ of a
+    data flit to how many of its transmissions are made uncorrectable.
+    """
+
+    symbol_prob: float = 0.0
+    bit_rate: float = 0.0
+    burst_prob: float = 0.0
+    burst_bits: int = 8
+    forced: dict = field(default_factory=dict)
+    forced_seq: dict = field(default_factory=dict)
+    enabled: bool = True
+
+    def active(self):
+        return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
+                                 or self.forced_seq)
+
+
+# Two symbol errors in codeword 0 (bytes 8 and 10) with syndromes that do not
+# resolve to a position, so the flit is always uncorrectable
+UNCORRECTABLE = (0x01 << 64) | (0x02 << 80)
+
+
+def symbol_errors(rng, codewords=(0, 1)):
+    """Error vector with one random nonzero symbol in each given codeword."""
+    error = 0
+    for codeword in codewords:
+        symbol = rng.randrange(128)
+        error |= rng.randrange(1, 256) << (8 * (codeword + 2 * symbol))
+    return error
+
+
+def random_bits(rng, nbits, rate):
+    """Bit vector of nbits with each bit set with probability rate."""
+    error = 0
+    if rate <= 0:
+        return 0
+    position = -1
+    while True:
+        gap = int(rng.expovariate(rate)) if rate < 1 else 0
+        position += gap + 1
+        if position >= nbits:
+            return error
+        error |= 1 << position
+
+
+# ============================================================================
+# Lane delay with skew and bit offset
+# ============================================================================
+
+
+class LaneDelay:
+    """Delays one lane's bit stream by whole words plus a bit offset."""
+
+    def __init__(self, rng, skew=0, offset=0):
+        self.bits = skew * WORD_BITS + offset
+        self.buffer = rng.getrandbits(self.bits) if self.bits else 0
+
+    def push(self, word):
+        if not self.bits:
+            return word
+        self.buffer |= word << self.bits
+        out = self.buffer & WORD_MASK
+        self.buffer >>= WORD_BITS
+        return out
+
+
+# ============================================================================
+# Transmit tap
+# ============================================================================
+
+
+class WireTap:
+    """Follows one transmitter's lanes and rebuilds its wire flits.
+
+    Training words set the width and restart the flit framing on lane 0,
+    as a receiver does. Every flit word is descrambled, and an error vector
+    chosen for the flit is applied to the lane words, so the record knows
+    exactly which flit bytes the channel changed.
+    """
+
+    def __init__(self, lanes, rng, plan=None, check_sealed=True):
+        self.lanes = lanes
+        self.rng = rng
+        self.plan = plan or ErrorPlan()
+        self.check_sealed = check_sealed
+        self.scrambler = [scrambler_seed(lane) for lane in range(lanes)]
+        self.width = 0
+        self.framed = False
+        self.word_index = 0
+        self.words = []
+        self.first_cycle = 0
+        self.flit_error = 0
+        self.flits = []
+        self.training = {}
+        self.training_seen = 0
+        self.listeners = []
+        self.epoch_listeners = []
+        self.in_training = False
+        self.count = 0
+
+    def reset(self):
+        self.framed = False
+        self.word_index = 0
+        self.words = []
+
+    def _choose_error(self, header):
+        plan = self.plan
+        if not plan.enabled:
+            return 0
+        forced = plan.forced.pop(self.count, None)
+        if forced is not None:
+            return forced
+        seq = (header >> 21) & 0x3FF
+        if header >> 31 and plan.forced_seq.get(seq):
+            plan.forced_seq[seq] -= 1
+            if not plan.forced_seq[seq]:
+                del plan.forced_seq[seq]
+            return UNCORRECTABLE
+        error = 0
+        rng = self.rng
+        if plan.symbol_prob and rng.random() < plan.symbol_prob:
+            error |= symbol_errors(rng, rng.choice(((0,), (1,), (0, 1))))
+        if plan.bit_rate:
+            error |= random_bits(rng, 2048, plan.bit_rate)
+        if plan.burst_prob and rng.random() < plan.burst_prob:
+            chunk = rng.randrange(FLIT_CHUNKS)
+            start = rng.randrange(WORD_BITS - plan.burst_bits + 1)
+            burst = rng.getrandbits(plan.burst_bits) | 1 | (1 << (plan.burst_bits - 1))
+            error |= burst << (WORD_BITS * chunk + start)
+        return error
+
+    def strobe(self, cycle, words, lane_en, garbage=None):
+        """Words of one strobe cycle. Returns the words after impairments.
+
+        garbage maps a lane to the word that replaces its own, for a lane
+        that is down.
+        """
+        garbage = garbage or {}
+        out = list(words)
+        if not lane_en & 1:
+            self.reset()
+            return out
+        for lane, word in garbage.items():
+            out[lane] = word
+        lane0 = training_fields(words[0]) if lane_en & 1 else None
+        for lane in range(self.lanes):
+            if not (lane_en >> lane) & 1:
+                continue
+            fields = lane0 if lane == 0 else training_fields(words[lane])
+            if fields is not None:
+                self.training[lane] = fields
+                if fields["reseed"]:
+                    self.scrambler[lane] = scrambler_seed(lane)
+        if lane0 is not None:
+            if not self.in_training:
+                self.in_training = True
+                for listener in self.epoch_listeners:
+                    listener(lane0["live"])
+            self.training_seen += 1
+            self.width = WIDTH_OF_CODE.get(lane0["width"], 0)
+            self.framed = self.width > 0
+            self.word_index = 0
+            self.words = []
+            return out
+        if not self.framed:
+            return out
+        self.in_training = False
+        width = self.width
+        plain = []
+        for lane in range(width):
+            mask, self.scrambler[lane] = scrambler_step(self.scrambler[lane])
+            plain.append(words[lane] ^ mask)
+
+        # Lane 0 carries chunk 0 in the first word, so the header is known
+        # before any error of the flit has to be applied
+        if self.word_index == 0:
+            self.first_cycle = cycle
+            self.flit_error = self._choose_error(plain[0] & 0xFFFFFFFF)
+        for lane in range(width):
+            chunk = self.word_index * width + lane
+            if lane in garbage:
+                self.flit_error &= ~(WORD_MASK << (WORD_BITS * chunk))
+                self.flit_error |= (garbage[lane] ^ words[lane]) << (WORD_BITS * chunk)
+            elif self.flit_error:
+                out[lane] ^= (self.flit_error >> (WORD_BITS * chunk)) & WORD_MASK
+        self.words.append(plain)
+        self.word_index += 1
+        if self.word_index == FLIT_CHUNKS // width:
+            self._finish(cycle)
+        return out
+
+    def _finish(self, cycle):
+        width = self.width
+        flit = 0
+        for index, plain in enumerate(self.words):
+            for lane in range(width):
+                flit |= plain[lane] << (WORD_BITS * (index * width + lane))
+        record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error)
+        if self.check_sealed:
+            record.sealed = flit_is_sealed(flit)
+        if self.flit_error:
+            record.outcome = decode(flit ^ self.flit_error, flit)
+        self.count += 1
+        self.words = []
+        self.word_index = 0
+        self.flits.append(record)
+        for listener in self.listeners:
+            listener(record)
+
+
+# ============================================================================
+# One direction of the channel
+# ============================================================================
+
+
+class Direction:
+    """PHY words from one end's transmitter to the other end's receiver."""
+
+    def __init__(self, lanes, rng, delay=DEFAULT_DELAY, plan=None, check_sealed=True):
+        self.lanes = lanes
+        self.rng = rng
+        self.delay = delay
+        self.tap = WireTap(lanes, rng, plan, check_sealed)
+        self.skews = [LaneDelay(rng) for _ in range(lanes)]
+        self.skew_values = [(0, 0)] * lanes
+        self.line = deque([(0, None, 0, 0)] * delay)
+        self.down = {}
+        self.words_taken = 0
+
+    def set_skew(self, skews):
+        """skews: list of (words, bit offset) per lane, words 0 to 8."""
+        self.skew_values = list(skews)
+        self.skews = [LaneDelay(self.rng, words, offset) for words, offset in skews]
+
+    def lane_down(self, lane, cycles):
+        self.down[lane] = cycles
+
+    def step(self, cycle, strobe, tx_words, tx_lane_en, wake_req):
+        """One core cycle. Returns (valid, words, lane_en, wake) for the far end."""
+        words = None
+        if strobe:
+            self.words_taken += 1
+            garbage = {lane: self.rng.getrandbits(WORD_BITS) for lane in self.down}
+            words = self.tap.strobe(cycle, tx_words, tx_lane_en, garbage)
+            words = [self.skews[lane].push(words[lane]) for lane in range(self.lanes)]
+        down_mask = 0
+        for lane in list(self.down):
+            down_mask |= 1 << lane
+            self.down[lane] -= 1
+            if self.down[lane] <= 0:
+                del self.down[lane]
+        self.line.append((strobe, words, tx_lane_en & ~down_mask, wake_req))
+        return self.line.popleft()
+
+
+def random_skews(rng, lanes, words_max=SKEW_MAX, offsets=True):
+    return [(rng.randint(0, words_max), rng.randrange(WORD_BITS) if offsets else 0) for _ in range(lanes)]
+
+
+def strobe_pattern(phase=0):
+    """The PHY strobe, 15 cycles of 16, as an endless generator."""
+    cycle = phase
+    while True:
+        yield int(cycle % 16 != 15)
+        cycle += 1
+
+
+def split_lanes(value, lanes):
+    return [(value >> (WORD_BITS * lane)) & WORD_MASK for lane in range(lanes)]
+
+
+def join_lanes(words):
+    value = 0
+    for lane, word in enumerate(words):
+        value |= word << (WORD_BITS * lane)
+    return value
+
+
+def make_rng(seed):
+    return random.Random(seed)

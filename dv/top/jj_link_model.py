@@ -1,0 +1,854 @@
+# ============================================================================
+# jj_link_model.py : Transaction model of a Juja-DLL link
+# ============================================================================
+
+from collections import deque
+from dataclasses import dataclass
+
+from jj_channel import (CODE_OF_WIDTH, WORD_MASK, FecOutcome, header_fields, scrambler_seed,
+                        scrambler_step, training_word)
+
+# ============================================================================
+# Framing constants
+# ============================================================================
+
+SLOT_BITS = 128
+SLOT_MASK = (1 << SLOT_BITS) - 1
+FLIT_SLOTS = 15
+BEAT_SLOTS = 16
+PACKET_SLOTS_MIN = 4
+PACKET_SLOTS_MAX = 256
+SLOTS_PER_CREDIT = 4
+CREDITS_MAX = 1020
+CREDIT_RELEASE_MAX = 64
+PAD_CODE = 0
+SEQ_MOD = 1024
+ROTATION_SPAN = 16
+
+MSG_CREDIT = 0x400
+MSG_RETRY = 0x200
+CONTROL_NAMES = ["NOP", "INIT_DONE", "WIDTH_REQ", "WIDTH_GRANT", "WIDTH_SWITCH",
+                 "IDLE_REQ", "IDLE_ACK", "IDLE_NAK", "RETRAIN"]
+
+
+def distance(a, b):
+    """d(a, b): the distance from sequence number b up to a."""
+    return (a - b) % SEQ_MOD
+
+
+def descriptor(cls, slots):
+    return ((cls & 3) << 8) | ((slots - 1) & 0xFF)
+
+
+def descriptor_valid(value, classes):
+    return value >> 10 == 0 and (value & 0xFF) >= PACKET_SLOTS_MIN - 1 and (value >> 8) & 3 < classes
+
+
+def packet_credits(slots):
+    return (slots + SLOTS_PER_CREDIT - 1) // SLOTS_PER_CREDIT
+
+
+def decode_msg(msg):
+    """(kind, fields) of an 11-bit MSG."""
+    if msg & MSG_CREDIT:
+        return "CREDIT", {"cls": (msg >> 8) & 3, "value": msg & 0xFF}
+    if msg & MSG_RETRY:
+        return "RETRY", {"goback": (msg >> 8) & 1, "offset": msg & 0xFF}
+    kind = (msg >> 5) & 0xF
+    name = CONTROL_NAMES[kind] if kind < len(CONTROL_NAMES) else "SPARE"
+    return name, {"arg": msg & 0x1F}
+
+
+def encode_credit(cls, value):
+    return MSG_CREDIT | ((cls & 3) << 8) | (value & 0xFF)
+
+
+def encode_retry(goback, offset=0):
+    return MSG_RETRY | ((goback & 1) << 8) | (offset & 0xFF)
+
+
+# ============================================================================
+# Packets and TX stream beats
+# ============================================================================
+
+
+@dataclass
+class Packet:
+    index: int
+    cls: int
+    slots: list
+    direction: str = ""
+
+    @property
+    def length(self):
+        return len(self.slots)
+
+    @property
+    def credits(self):
+        return packet_credits(len(self.slots))
+
+    @property
+    def nbytes(self):
+        return 16 * len(self.slots)
+
+
+class PacketSource:
+    """Random packets of one direction, numbered in stream order."""
+
+    def __init__(self, rng, classes, direction="", lengths=None, class_weights=None):
+        self.rng = rng
+        self.classes = classes
+        self.direction = direction
+        self.lengths = lengths
+        self.class_weights = class_weights
+        self.count = 0
+
+    def length(self):
+        if self.lengths is not None:
+            return self.rng.choice(self.lengths)
+        pick = self.rng.random()
+        if pick < 0.35:
+            return PACKET_SLOTS_MIN
+        if pick < 0.7:
+            return self.rng.randint(PACKET_SLOTS_MIN, 32)
+        if pick < 0.9:
+            return self.rng.randint(PACKET_SLOTS_MIN, PACKET_SLOTS_MAX)
+        return PACKET_SLOTS_MAX
+
+    def next(self, length=None, cls=None):
+        length = length or self.length()
+        if cls is None:
+            if self.class_weights:
+                cls = self.rng.choices(range(self.classes), self.class_weights)[0]
+            else:
+                cls = self.rng.randrange(self.classes)
+        first = (self.rng.getrandbits(SLOT_BITS) & ~0xFFFF) | descriptor(cls, length)
+        body = [self.rng.getrandbits(SLOT_BITS) for _ in range(length - 1)]
+        packet = Packet(self.count, cls, [first] + body, self.direction)
+        self.count += 1
+        return packet
+
+
+@dataclass
+class Beat:
+    slots: list
+    sop: int
+    first_packet: int = -1
+
+    @property
+    def keep(self):
+        return (1 << len(self.slots)) - 1
+
+    @property
+    def data(self):
+        value = 0
+        for index, slot in enumerate(self.slots):
+            value |= slot << (SLOT_BITS * index)
+        return value
+
+
+class BeatCutter:
+    """Cuts the slot stream of packets into TX stream beats.
+
+    mode "full" fills every beat with 16 slots, "random" uses 1 to 16 slots,
+    and "packet" ends a beat at every packet end so that a packet presented
+    alone leaves without waiting for more.
+    """
+
+    def __init__(self, rng, mode="random"):
+        self.rng = rng
+        self.mode = mode
+        self.pending = deque()
+
+    def add(self, packet):
+        for position, slot in enumerate(packet.slots):
+            self.pending.append((slot, position == 0, packet.index, position == packet.length - 1))
+
+    def beats(self, flush=True):
+        out = []
+        while self.pending:
+            if self.mode == "full":
+                size = BEAT_SLOTS
+            elif self.mode == "random":
+                size = self.rng.randint(1, BEAT_SLOTS)
+            else:
+                size = BEAT_SLOTS
+            if not flush and len(self.pending) < size:
+                break
+            slots, sop, first = [], 0, -1
+            while self.pending and len(slots) < size:
+                slot, start, index, last = self.pending.popleft()
+                if start:
+                    sop |= 1 << len(slots)
+                    if first < 0:
+                        first = index
+                slots.append(slot)
+                if last and self.mode == "packet":
+                    break
+            out.append(Beat(slots, sop, first))
+        return out
+
+
+# ============================================================================
+# Flit framing, the packing and delivery rules
+# ============================================================================
+
+
+class FramingError(AssertionError):
+    pass
+
+
+def payload_slots(payload):
+    return [(payload >> (SLOT_BITS * index)) & SLOT_MASK for index in range(FLIT_SLOTS)]
+
+
+def slots_payload(slots):
+    value = 0
+    for index, slot in enumerate(slots):
+        value |= (slot & SLOT_MASK) << (SLOT_BITS * index)
+    return value
+
+
+@dataclass
+class ExpectedBeat:
+    keep: int
+    sop: int
+    classes: int
+    slots: list
+    credits: list
+
+
+class FlitFramer:
+    """Descriptor framing over the payloads of new data flits in SEQ order.
+
+    The same parse serves both ends: on the wire it checks the packing rules
+    (pad code only after a complete packet, zero after it, no early close
+    inside a packet), and it gives the RX beat that each released flit must
+    produce.
+    """
+
+    def __init__(self, classes):
+        self.classes = classes
+        self.remain = 0
+        self.open = None
+        self.packets = []
+        self.flits = 0
+
+    def flit(self, payload, strict=True):
+        slots = payload_slots(payload)
+        self.flits += 1
+        sop = cls_field = 0
+        credits = [0] * self.classes
+        position = 0
+        if self.remain:
+            take = min(self.remain, FLIT_SLOTS)
+            self.open.extend(slots[:take])
+            self.remain -= take
+            position = take
+            if self.remain == 0:
+                self.packets.append(self.open)
+                self.open = None
+        end = FLIT_SLOTS
+        while position < FLIT_SLOTS:
+            value = slots[position] & 0xFFFF
+            if value == PAD_CODE:
+                end = position
+                if strict and any(slots[position:]):
+                    raise FramingError(f"flit {self.flits - 1}: nonzero slot after the pad code at slot {position}")
+                break
+            if not descriptor_valid(value, self.classes):
+                raise FramingError(f"flit {self.flits - 1}: invalid descriptor {value:#06x} at slot {position}")
+            length = (value & 0xFF) + 1
+            cls = (value >> 8) & 3
+            sop |= 1 << position
+            cls_field |= cls << (2 * position)
+            credits[cls] += packet_credits(length)
+            take = min(length, FLIT_SLOTS - position)
+            packet = list(slots[position:position + take])
+            if take == length:
+                self.packets.append(packet)
+            else:
+                self.open = packet
+                self.remain = length - take
+            position += take
+        if end == 0 and self.remain == 0 and sop == 0:
+            raise FramingError(f"flit {self.flits - 1}: data flit without packet data")
+        return ExpectedBeat((1 << end) - 1, sop, cls_field, slots[:end], credits)
+
+
+# ============================================================================
+# Per-direction wire checks
+# ============================================================================
+
+
+@dataclass
+class LinkCounters:
+    """Event counters of one end as the channel records predict them."""
+
+    flits_tx: int = 0
+    flits_rx: int = 0
+    corrected: int = 0
+    uncorrectable: int = 0
+    crc_fail: int = 0
+    duplicate: int = 0
+    replayed: int = 0
+    retry_req: int = 0
+    nulls_tx: int = 0
+
+
+class WireChecker:
+    """Checks the wire flits of one direction and feeds the far receiver.
+
+    It numbers data flits across SEQ wrap, tells new flits from replays,
+    checks null SEQ, ACK order, the sender window against the far end's
+    ACKs, the CREDIT rotation, the packing rules of new flits and the
+    sealing of every flit. It also predicts the far receiver's counters.
+    """
+
+    def __init__(self, name, classes, window, rotation_check=True):
+        self.name = name
+        self.classes = classes
+        self.window = window
+        self.rotation_check = rotation_check
+        self.errors = []
+        self.framer = FlitFramer(classes)
+        self.expected_beats = deque()
+        self.new_payloads = {}
+        self.received = set()
+        self.far_ack = SEQ_MOD - 1
+        self.tx = LinkCounters()
+        self.rx = LinkCounters()
+        self.reset_epoch()
+
+    def reset_epoch(self):
+        self.data_slots = 0
+        self.wire_flits = 0
+        self.new_count = 0
+        self.next_new = 0
+        self.base = 0
+        self.last_ack = None
+        self.last_credit = {}
+        self.since_credit = {}
+        self.flits_since_init = 0
+        self.countdown = 0
+        self.received = set()
+        self.far_ack = SEQ_MOD - 1
+        self.framer = FlitFramer(self.classes)
+        self.new_payloads = {}
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
+    def epoch(self, live):
+        """Training seen on the wire. LIVE 0 means the sender's state is fresh."""
+        if not live:
+            self.reset_epoch()
+        self.since_credit = {}
+
+    def far_header(self, header):
+        """A trusted header from the far end (reverse direction)."""
+        self.far_ack = header["ack"]
+
+    def flit(self, record):
+        """One wire flit of this direction."""
+        header = header_fields(record.flit)
+        self.wire_flits += 1
+        if not record.sealed:
+            self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
+        outcome = record.outcome if record.corrupted else FecOutcome()
+        trusted = not outcome.crc_fail
+        self.rx.corrected += outcome.corrected
+        self.rx.uncorrectable += int(outcome.uncorrectable)
+        self.rx.crc_fail += int(outcome.crc_fail)
+
+        # ACK order
+        ack = header["ack"]
+        if self.last_ack is not None and distance(ack, self.last_ack) > SEQ_MOD // 2:
+            self.error(f"wire flit {record.index}: ACK went back from {self.last_ack} to {ack}")
+        self.last_ack = ack
+
+        # MSG rotation and counts
+        kind, fields = decode_msg(header["msg"])
+        if kind == "WIDTH_SWITCH":
+            self.countdown = fields["arg"]
+        if kind == "RETRY":
+            self.tx.retry_req += 1
+        if kind == "CREDIT":
+            cls = fields["cls"]
+            if cls >= self.classes:
+                self.error(f"wire flit {record.index}: CREDIT of class {cls}")
+            self.last_credit[cls] = fields["value"]
+            self.since_credit[cls] = 0
+        for cls in range(self.classes):
+            if cls in self.since_credit:
+                if not (kind == "CREDIT" and fields["cls"] == cls):
+                    self.since_credit[cls] += 1
+                if self.rotation_check and self.countdown == 0 and self.since_credit[cls] > ROTATION_SPAN:
+                    self.error(f"wire flit {record.index}: no CREDIT of class {cls} in {ROTATION_SPAN} flits")
+                    self.since_credit[cls] = 0
+        if self.countdown:
+            self.countdown -= 1
+
+        # Sequence numbers
+        seq = header["seq"]
+        if not header["data"]:
+            self.tx.nulls_tx += 1
+            if seq != self.next_new:
+                self.error(f"wire flit {record.index}: null SEQ {seq}, expected {self.next_new}")
+            if flit_payload_nonzero(record.flit):
+                self.error(f"wire flit {record.index}: null flit with a payload")
+            return
+        self.tx.flits_tx += 1
+        payload = (record.flit >> 32) & ((1 << 1920) - 1)
+        if seq == self.next_new:
+            if distance(seq, distance(self.far_ack, SEQ_MOD - 1)) >= self.window:
+                self.error(f"wire flit {record.index}: SEQ {seq} beyond the window, far ACK {self.far_ack}")
+            number = self.new_count
+            self.new_count += 1
+            self.next_new = (seq + 1) % SEQ_MOD
+            self.new_payloads[number] = payload
+            if len(self.new_payloads) > 2 * SEQ_MOD:
+                self.new_payloads.pop(min(self.new_payloads))
+            try:
+                beat = self.framer.flit(payload)
+                self.data_slots += bin(beat.keep).count("1")
+                self.expected_beats.append((number, beat))
+            except FramingError as failure:
+                self.error(str(failure))
+        else:
+            self.tx.replayed += 1
+            back = distance(self.next_new, seq)
+            if back == 0 or back > self.window:
+                self.error(f"wire flit {record.index}: replay of SEQ {seq} outside the window, next {self.next_new}")
+                return
+            number = self.new_count - back
+            original = self.new_payloads.get(number)
+            if original is not None and original != payload:
+                self.error(f"wire flit {record.index}: replay of SEQ {seq} with another payload")
+        if trusted:
+            self.rx.flits_rx += 1
+            if number in self.received:
+                self.rx.duplicate += 1
+            self.received.add(number)
+
+
+def flit_payload_nonzero(flit):
+    return bool((flit >> 32) & ((1 << 1920) - 1))
+
+
+# ============================================================================
+# Credits of one direction
+# ============================================================================
+
+
+class CreditLedger:
+    """Credits of packets from one end's transmitter to the far TL.
+
+    held is what the far transaction layer holds, released what it has
+    given back since link-up. The bounds are the specification's: the far
+    TL never holds more than the advertised total, and available plus held
+    never exceeds it.
+    """
+
+    def __init__(self, classes, advertised):
+        self.classes = classes
+        self.advertised = list(advertised)
+        self.held = [0] * classes
+        self.released = [0] * classes
+        self.errors = []
+
+    def link_up(self):
+        self.released = [0] * self.classes
+
+    def deliver(self, cls, credits):
+        self.held[cls] += credits
+        if self.held[cls] > self.advertised[cls]:
+            self.errors.append(f"class {cls}: TL holds {self.held[cls]} credits, advertised {self.advertised[cls]}")
+
+    def release(self, cls, credits):
+        assert credits <= self.held[cls]
+        self.held[cls] -= credits
+        self.released[cls] += credits
+
+    def check_available(self, available):
+        for cls in range(self.classes):
+            if available[cls] > min(CREDITS_MAX, self.advertised[cls]):
+                self.errors.append(f"class {cls}: {available[cls]} credits available, advertised {self.advertised[cls]}")
+            elif available[cls] + self.held[cls] > self.advertised[cls]:
+                self.errors.append(f"class {cls}: {available[cls]} available and {self.held[cls]} held "
+                                   f"exceed the advertised {self.advertised[cls]}")
+
+    def quiescent_available(self, cls):
+        """Available credits once every packet is delivered and released."""
+        returned = self.advertised[cls] + self.released[cls]
+        return 4 * (returned // 4) - self.released[cls]
+
+
+# ============================================================================
+# Delivery scoreboard
+# ============================================================================
+
+
+class Scoreboard:
+    """Packets of one direction: exactly once, in order, unchanged.
+
+    Packets accepted before a link-down may be lost; that boundary is set by
+    allow_loss_before(). Every other packet must arrive, in stream order.
+    """
+
+    def __init__(self, name, classes):
+        self.name = name
+        self.classes = classes
+        self.sent = {}
+        self.order = deque()
+        self.delivered = 0
+        self.lost = 0
+        self.loss_limit = 0
+        self.open = None
+        self.open_remain = 0
+        self.errors = []
+        self.per_class = [0] * classes
+        self.bytes = 0
+        self.delivered_at = {}
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
+    def offer(self, packet):
+        self.sent[packet.index] = packet
+        self.order.append(packet.index)
+
+    def allow_loss_before(self, index):
+        self.loss_limit = max(self.loss_limit, index)
+
+    def abort(self):
+        if self.open is None:
+            self.error("abort beat with no packet delivered in part")
+        self.open = None
+        self.open_remain = 0
+
+    def beat(self, keep, sop, classes, slots, cycle=0, on_start=None):
+        """One RX beat with per-slot valid, start flags and classes."""
+        if keep & (keep + 1):
+            self.error(f"rx_tkeep {keep:#06x} is not contiguous from slot 0")
+        if keep >> FLIT_SLOTS:
+            self.error("rx_tkeep bit 15 set")
+        if sop & ~keep:
+            self.error(f"rx_tsop {sop:#06x} outside rx_tkeep {keep:#06x}")
+        for position in range(len(slots)):
+            slot = slots[position]
+            if (sop >> position) & 1:
+                if self.open is not None:
+                    self.error(f"packet start while {self.open_remain} slots of the last packet are missing")
+                value = slot & 0xFFFF
+                if not descriptor_valid(value, self.classes):
+                    self.error(f"delivered descriptor {value:#06x} is not valid")
+                    return
+                cls = (classes >> (2 * position)) & 3
+                if cls != (value >> 8) & 3:
+                    self.error(f"rx_tclass {cls} differs from the descriptor class {(value >> 8) & 3}")
+                self.open = [slot]
+                self.open_remain = (value & 0xFF)
+                if on_start is not None:
+                    on_start((value >> 8) & 3, packet_credits((value & 0xFF) + 1))
+            else:
+                if self.open is None:
+                    self.error("slot delivered outside a packet")
+                    continue
+                self.open.append(slot)
+                self.open_remain -= 1
+            if self.open is not None and self.open_remain == 0:
+                self._complete(self.open, cycle)
+                self.open = None
+
+    def _complete(self, slots, cycle):
+        while self.order:
+            index = self.order[0]
+            expected = self.sent[index]
+            if expected.slots == slots:
+                self.order.popleft()
+                del self.sent[index]
+                self.delivered += 1
+                self.per_class[expected.cls] += 1
+                self.bytes += expected.nbytes
+                self.delivered_at[index] = cycle
+                return
+            if index < self.loss_limit:
+                self.order.popleft()
+                del self.sent[index]
+                self.lost += 1
+                continue
+            break
+        for index in self.order:
+            if self.sent[index].slots == slots:
+                self.error(f"packet {index} delivered out of order, packet {self.order[0]} expected first")
+                return
+        self.error(f"delivered packet of {len(slots)} slots matches no packet sent (corrupted or duplicated)")
+
+    def outstanding(self):
+        return len(self.order)
+
+    def finish(self):
+        """Every packet beyond the loss boundary must have been delivered."""
+        missing = [index for index in self.order if index >= self.loss_limit]
+        if missing:
+            self.error(f"{len(missing)} packets never delivered, first {missing[0]}")
+
+
+# ============================================================================
+# Pure-Python link end, for the model's own checks
+# ============================================================================
+
+
+class ModelEnd:
+    """One link end at transaction level: packer, replay, receiver, credits.
+
+    It produces one wire flit per step and takes the far end's wire flits
+    with the channel's verdict (trusted or not). Retry follows the
+    specification: up to four tracked holes with selective requests, a
+    second request on timeout and go-back-N otherwise.
+    """
+
+    def __init__(self, name, classes, depth, far_depth, advertised, rng, retry_timeout=40, goback_timeout=200):
+        self.name = name
+        self.classes = classes
+        self.window = min(depth, far_depth)
+        self.depth = depth
+        self.rng = rng
+        self.retry_timeout = retry_timeout
+        self.goback_timeout = goback_timeout
+
+        # Transmit
+        self.slots = deque()
+        self.next_seq = 0
+        self.oldest = 0
+        self.replay = {}
+        self.selective = deque()
+        self.walk = None
+        self.limit = [0] * classes
+        self.consumed = [0] * classes
+        self.heard = [False] * classes
+        self.last_value = [0] * classes
+
+        # Receive
+        self.release_next = 0
+        self.high = 0
+        self.stored = {}
+        self.holes = {}
+        self.requests = deque()
+        self.goback_timer = goback_timeout
+        self.delivered = []
+        self.returned = list(advertised)
+        self.rotation = 0
+        self.parser = FlitFramer(classes)
+
+    # Transmit side
+
+    def offer(self, packet):
+        self.slots.append(packet)
+
+    def _available(self, cls):
+        return self.limit[cls] - self.consumed[cls]
+
+    def _build_payload(self):
+        slots = []
+        while self.slots and len(slots) < FLIT_SLOTS:
+            packet = self.slots[0]
+            placed = getattr(packet, "placed", 0)
+            if placed == 0:
+                if self._available(packet.cls) < packet.credits:
+                    break
+                self.consumed[packet.cls] += packet.credits
+            take = min(FLIT_SLOTS - len(slots), packet.length - placed)
+            slots.extend(packet.slots[placed:placed + take])
+            packet.placed = placed + take
+            if packet.placed == packet.length:
+                self.slots.popleft()
+        if not slots:
+            return None
+        if len(slots) < FLIT_SLOTS:
+            open_packet = self.slots and getattr(self.slots[0], "placed", 0) > 0
+            if open_packet:
+                raise FramingError("model packer closed a flit inside a packet")
+            slots = slots + [PAD_CODE] * (FLIT_SLOTS - len(slots))
+        return slots_payload(slots)
+
+    def _msg(self):
+        if self.requests:
+            kind, seq = self.requests.popleft()
+            ack = (self.release_next - 1) % SEQ_MOD
+            if kind == "goback":
+                return encode_retry(1)
+            return encode_retry(0, distance(seq, ack) - 1)
+        cls = self.rotation % self.classes
+        self.rotation += 1
+        return encode_credit(cls, (self.returned[cls] // 4) % 256)
+
+    def next_flit(self):
+        """(header fields, payload) of the next wire flit."""
+        ack = (self.release_next - 1) % SEQ_MOD
+        msg = self._msg()
+        if self.selective:
+            seq = self.selective.popleft()
+            return {"data": 1, "seq": seq, "ack": ack, "msg": msg}, self.replay[seq]
+        if self.walk is not None:
+            seq = self.walk
+            self.walk = (seq + 1) % SEQ_MOD
+            if self.walk == self.next_seq:
+                self.walk = None
+            if seq in self.replay:
+                return {"data": 1, "seq": seq, "ack": ack, "msg": msg}, self.replay[seq]
+        if distance(self.next_seq, self.oldest) < self.window and self.slots:
+            payload = self._build_payload()
+            if payload is not None:
+                seq = self.next_seq
+                self.replay[seq] = payload
+                self.next_seq = (seq + 1) % SEQ_MOD
+                return {"data": 1, "seq": seq, "ack": ack, "msg": msg}, payload
+        return {"data": 0, "seq": self.next_seq, "ack": ack, "msg": msg}, 0
+
+    # Receive side
+
+    def _missing(self, seq):
+        return seq not in self.stored and distance(seq, self.release_next) < distance(self.high, self.release_next)
+
+    def _request_goback(self):
+        self.holes.clear()
+        self.requests = deque(entry for entry in self.requests if entry[0] != "selective")
+        self.requests.append(("goback", None))
+        self.goback_timer = self.goback_timeout
+
+    def _new_missing(self, upto):
+        gap = distance(upto, self.high)
+        if len(self.holes) + gap <= 4:
+            for step in range(gap):
+                seq = (self.high + step) % SEQ_MOD
+                self.holes[seq] = [self.retry_timeout, 0]
+                self.requests.append(("selective", seq))
+        elif gap:
+            self._request_goback()
+        self.high = upto
+
+    def receive(self, header, payload, trusted):
+        if not trusted:
+            return
+        ack = header["ack"]
+        if distance((ack + 1) % SEQ_MOD, self.oldest) <= distance(self.next_seq, self.oldest):
+            while self.oldest != (ack + 1) % SEQ_MOD:
+                self.replay.pop(self.oldest, None)
+                self.oldest = (self.oldest + 1) % SEQ_MOD
+        kind, fields = decode_msg(header["msg"])
+        if kind == "RETRY":
+            if fields["goback"]:
+                self.walk = self.oldest if self.oldest != self.next_seq else None
+            else:
+                seq = (ack + 1 + fields["offset"]) % SEQ_MOD
+                if distance(seq, self.oldest) < distance(self.next_seq, self.oldest) and seq not in self.selective:
+                    self.selective.append(seq)
+        elif kind == "CREDIT":
+            cls, value = fields["cls"], fields["value"]
+            if not self.heard[cls]:
+                self.limit[cls] = 4 * value
+                self.heard[cls] = True
+            else:
+                self.limit[cls] += 4 * ((value - self.last_value[cls]) % 256)
+            self.last_value[cls] = value
+        seq = header["seq"]
+        span = distance(seq, self.release_next)
+        known = distance(self.high, self.release_next)
+        if not header["data"]:
+            if known < span <= self.depth:
+                self._new_missing(seq)
+            return
+        if span >= SEQ_MOD // 2 or (span < known and seq in self.stored):
+            return
+        if span < known:
+            self.stored[seq] = payload
+            self.holes.pop(seq, None)
+            self.goback_timer = self.goback_timeout
+        elif span < self.depth:
+            self._new_missing(seq)
+            self.stored[seq] = payload
+            self.high = (seq + 1) % SEQ_MOD
+        else:
+            self._request_goback()
+        self._release()
+
+    def _release(self):
+        while self.release_next in self.stored:
+            payload = self.stored.pop(self.release_next)
+            self.delivered.append(self.parser.flit(payload))
+            self.release_next = (self.release_next + 1) % SEQ_MOD
+            self.goback_timer = self.goback_timeout
+
+    def tick(self):
+        """Timers of one flit time."""
+        for seq, (timer, repeats) in list(self.holes.items()):
+            if not self._missing(seq):
+                del self.holes[seq]
+                continue
+            timer -= 1
+            if timer > 0:
+                self.holes[seq] = [timer, repeats]
+            elif repeats == 0:
+                self.holes[seq] = [self.retry_timeout, 1]
+                self.requests.append(("selective", seq))
+            else:
+                self._request_goback()
+                return
+        if any(self._missing((self.release_next + step) % SEQ_MOD)
+               for step in range(distance(self.high, self.release_next))):
+            self.goback_timer -= 1
+            if self.goback_timer <= 0:
+                self._request_goback()
+        else:
+            self.goback_timer = self.goback_timeout
+
+    def release_credits(self, credits):
+        for cls in range(self.classes):
+            self.returned[cls] += credits[cls]
+
+
+# ============================================================================
+# Lane words of a model transmitter
+# ============================================================================
+
+
+class LaneWords:
+    """Training sequences and then striped, scrambled flits on the lanes."""
+
+    def __init__(self, lanes, width, next_flit, training_words=16, depth_code=2, live=0):
+        self.lanes = lanes
+        self.width = width
+        self.next_flit = next_flit
+        self.training_left = training_words
+        self.depth_code = depth_code
+        self.live = live
+        self.wcount = 0
+        self.scrambler = [scrambler_seed(lane) for lane in range(lanes)]
+        self.words = []
+
+    def step(self):
+        out = [0] * self.lanes
+        if self.training_left:
+            reseed = int(self.wcount % 8 == 7)
+            for lane in range(self.width):
+                out[lane] = training_word(lane, self.wcount, CODE_OF_WIDTH[self.width],
+                                          self.depth_code, reseed, self.live)
+                if reseed:
+                    self.scrambler[lane] = scrambler_seed(lane)
+            self.training_left -= 1
+        else:
+            if not self.words:
+                flit = self.next_flit()
+                chunks = [(flit >> (128 * k)) & WORD_MASK for k in range(16)]
+                self.words = [chunks[index * self.width:(index + 1) * self.width]
+                              for index in range(16 // self.width)]
+            plain = self.words.pop(0)
+            for lane in range(self.width):
+                mask, self.scrambler[lane] = scrambler_step(self.scrambler[lane])
+                out[lane] = plain[lane] ^ mask
+        self.wcount = (self.wcount + 1) % 32
+        return out

@@ -1,0 +1,122 @@
+# ============================================================================
+# link_build.py : Shared Verilator builds of the two-end testbench
+# ============================================================================
+
+import fcntl
+import hashlib
+import os
+import sys
+from pathlib import Path
+
+import cocotb_tools.runner
+from cocotb_tools.check_results import get_results
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+TOPLEVEL = "jj_link_tb"
+DEFAULT_SEED = 1
+
+
+class SimulationFailed(Exception):
+    """A two-end simulation ended with a failing test, a crash or no test."""
+
+    def __init__(self, log):
+        self.log = Path(log)
+        tail = self.log.read_text(errors="replace").splitlines()[-40:] if self.log.exists() else []
+        super().__init__("\n".join([f"failed, see {self.log}", *tail]))
+
+
+def file_list(name):
+    sources = []
+    for line in (ROOT / name).read_text().splitlines():
+        entry = line.split("//")[0].split("#")[0].strip()
+        if entry and not entry.startswith("+"):
+            sources.append(ROOT / entry)
+    return sources
+
+
+def build_name(lanes, depth_a, depth_b, classes):
+    return f"{lanes}-{depth_a}-{depth_b}-{classes}"
+
+
+def build_dir(name):
+    base = ROOT / os.environ.get("JJ_BUILD_DIR", "build/verif") / "link"
+    return base / name
+
+
+def build(lanes=16, depth_a=256, depth_b=256, classes=4):
+    """Build the testbench for one parameter set once, shared by every test.
+
+    pytest-xdist workers that need the same build wait on a lock file, and
+    Verilator skips its run when nothing has changed since the last build.
+    """
+    name = build_name(lanes, depth_a, depth_b, classes)
+    folder = build_dir(name)
+    folder.mkdir(parents=True, exist_ok=True)
+    parameters = {
+        "LANES_A": lanes, "DEPTH_A": depth_a, "CLASSES_A": classes,
+        "LANES_B": lanes, "DEPTH_B": depth_b, "CLASSES_B": classes,
+    }
+    sources = file_list("rtl/jj_dll.f") + file_list("rtl/jj_chk.f") + [HERE / "jj_link_tb.sv"]
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, 4 // workers)
+    simulator = cocotb_tools.runner.get_runner("verilator")
+    build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-O3",
+                  "--output-split", "20000"]
+    key = hashlib.sha1(repr((sorted(parameters.items()), build_args, [
+        (str(source), source.stat().st_mtime_ns) for source in sources])).encode()).hexdigest()
+    stamp = folder / "build.stamp"
+    settings = dict(sources=sources, hdl_toplevel=TOPLEVEL, parameters=parameters, build_args=build_args,
+                    build_dir=folder, timescale=("1ps", "1ps"), log_file=folder / "build.log")
+    with open(folder / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+
+        # An up-to-date build still goes through build() with the commands
+        # suppressed, because test() relies on the settings that it records
+        if stamp.exists() and stamp.read_text() == key and (folder / TOPLEVEL).exists():
+            simulator._execute = lambda commands, cwd: None
+            simulator.build(**settings)
+            del simulator._execute
+            return simulator, folder
+        try:
+            simulator.build(**settings)
+        except (SystemExit, RuntimeError) as error:
+            raise SimulationFailed(folder / "build.log") from error
+        stamp.write_text(key)
+    return simulator, folder
+
+
+def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extra_env=None):
+    """Run one cocotb test of test_link against the shared build."""
+    simulator, folder = build(lanes, depth_a, depth_b, classes)
+    seed = int(os.environ.get("JJ_SEED", seed or DEFAULT_SEED))
+    tag = "".join(f"-{value}" for key, value in sorted((extra_env or {}).items()) if key != "JJ_RESULTS_DIR")
+    log = folder / f"{testcase}{tag}-{seed}.log"
+
+    # The runner hands its own import path to the simulator
+    for folder_path in (str(HERE), str(ROOT / "dv" / "common")):
+        if folder_path not in sys.path:
+            sys.path.insert(0, folder_path)
+    env = {"COCOTB_REWRITE_ASSERTION_FILES": "test_*.py",
+           "JJ_LINK_PARAMS": f"{lanes},{depth_a},{depth_b},{classes}"}
+    env.update(extra_env or {})
+    results_file = folder / f"{testcase}{tag}-{seed}.xml"
+    try:
+        results = simulator.test(
+            test_module="link_tests",
+            hdl_toplevel=TOPLEVEL,
+            build_dir=folder,
+            test_dir=folder,
+            testcase=testcase,
+            seed=seed,
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            log_file=log,
+            results_xml=str(results_file),
+            extra_env=env,
+        )
+    except (SystemExit, RuntimeError) as error:
+        raise SimulationFailed(log) from error
+    tests, failures = get_results(results)
+    if tests == 0 or failures:
+        raise SimulationFailed(log)
+    return log

@@ -1,0 +1,132 @@
+# ============================================================================
+# test_link.py : Two-end tests of the link, one simulation each
+# ============================================================================
+
+import pytest
+
+import link_build
+
+DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
+
+
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), extra_env={key: str(value) for key, value in env.items()})
+
+
+# ============================================================================
+# Default build
+# ============================================================================
+
+
+def test_bringup():
+    run("bringup")
+
+
+@pytest.mark.parametrize("width", [16, 8, 4, 2])
+def test_traffic(width):
+    run("traffic", JJ_WIDTH=width, JJ_PACKETS=150 if width >= 8 else 60)
+
+
+def test_credit_release_next_cycle():
+    run("credit_release_next_cycle")
+
+
+def test_single_class():
+    run("single_class")
+
+
+def test_fec_correctable():
+    run("fec_correctable")
+
+
+def test_forced_losses():
+    run("forced_losses")
+
+
+def test_starved_class():
+    run("starved_class")
+
+
+def test_light_load():
+    run("light_load")
+
+
+def test_bubbles():
+    run("bubbles")
+
+
+def test_rx_stall():
+    run("rx_stall")
+
+
+CORE_RESET_CASE = ("core reset of one end in mid-traffic: the far end's jj_flit_builder_chk payload_held "
+                   "assertion fails about 210 cycles later, when the far end takes its link down")
+
+
+@pytest.mark.parametrize("which", [
+    pytest.param("a_core", marks=pytest.mark.xfail(strict=True, reason=CORE_RESET_CASE)),
+    pytest.param("b_core", marks=pytest.mark.xfail(strict=True, reason=CORE_RESET_CASE)),
+    "a_apb",
+    "b_apb",
+])
+def test_reset_alone(which):
+    run("reset_alone", JJ_RESET=which)
+
+
+def test_skew_offsets():
+    run("skew_offsets")
+
+
+# ============================================================================
+# Builds of different DEPTH back to back
+# ============================================================================
+
+
+def test_mixed_depth():
+    run("mixed_depth", MIXED)
+
+
+# ============================================================================
+# Longer runs and the rest of the parameter range
+# ============================================================================
+
+
+@pytest.mark.long
+def test_lossy():
+    run("lossy")
+
+
+@pytest.mark.long
+def test_lane_down():
+    run("lane_down")
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", [
+    dict(lanes=4, depth_a=256, depth_b=256, classes=4),
+    dict(lanes=8, depth_a=256, depth_b=256, classes=4),
+    dict(lanes=16, depth_a=128, depth_b=64, classes=4),
+    dict(lanes=16, depth_a=256, depth_b=256, classes=1),
+    dict(lanes=16, depth_a=256, depth_b=256, classes=2),
+    dict(lanes=16, depth_a=256, depth_b=256, classes=3),
+], ids=lambda build: "-".join(str(value) for value in build.values()))
+def test_build_range(build):
+    run("bringup", build)
+    run("traffic", build, JJ_PACKETS=60)
+    for width in (2, 4, 8):
+        if width < build["lanes"] and build["classes"] == 4 and build["depth_a"] == 256:
+            run("traffic", build, JJ_WIDTH=width, JJ_PACKETS=30)
+
+
+# ============================================================================
+# Measured targets, printed by measure_link.py
+# ============================================================================
+
+
+def test_measure_latency():
+    run("measure_latency")
+
+
+def test_measure_goodput():
+    run("measure_goodput")

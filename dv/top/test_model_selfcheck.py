@@ -1,0 +1,335 @@
+# ============================================================================
+# test_model_selfcheck.py : Link model and channel checked against themselves
+# ============================================================================
+
+import random
+import zlib
+from collections import deque
+
+import pytest
+
+import jj_ref_rs
+from jj_channel import (UNCORRECTABLE, WORD_BITS, WORD_MASK, Direction, ErrorPlan, decode, decode_codeword, flit_is_sealed,
+                        header_fields, random_skews, scrambler_seed, scrambler_step, symbol_errors, syndromes,
+                        training_fields)
+from jj_link_model import CreditLedger, LaneWords, ModelEnd, PacketSource, Scoreboard, WireChecker
+from jj_channel import crc64 as channel_crc
+from jj_ref_crc import crc64 as bitwise_crc
+from jj_ref_crc import flit_crc, insert_crc
+
+
+def seal(header, payload):
+    raw = bytearray((header | (payload << 32)).to_bytes(256, "little"))
+    insert_crc(raw)
+    jj_ref_rs.insert_parity(raw)
+    return int.from_bytes(raw, "little")
+
+
+def header_value(fields):
+    return (fields["data"] << 31) | (fields["seq"] << 21) | (fields["ack"] << 11) | fields["msg"]
+
+
+# ============================================================================
+# FEC and CRC against the worked example
+# ============================================================================
+
+
+def example_flit():
+    raw = bytearray(256)
+    raw[0:4] = (0x80BFF800).to_bytes(4, "little")
+    raw[4:6] = bytes([0x03, 0x01])
+    raw[6:68] = bytes(range(0x02, 0x40))
+    insert_crc(raw)
+    jj_ref_rs.insert_parity(raw)
+    return raw
+
+
+def test_worked_example():
+    raw = example_flit()
+    assert flit_crc(raw) == 0x4D0E1A408094C2C2
+    assert bytes(raw[252:256]) == bytes([0x0F, 0x0F, 0xAB, 0x62])
+    flit = int.from_bytes(raw, "little")
+    assert flit_is_sealed(flit)
+
+    cases = [({100: 0x5A}, (0x5A, 0xD9), "corrected", False),
+             ({10: 0x33, 40: 0x77}, (0x44, 0xD6), "uncorrectable", True),
+             ({32: 0x1F, 68: 0x42}, (0x5D, 0xE5), "corrected", True)]
+    for flips, expected_syndromes, status, crc_fail in cases:
+        bad = bytearray(raw)
+        for byte, value in flips.items():
+            bad[byte] ^= value
+        assert syndromes(bad, 0) == expected_syndromes
+        assert decode_codeword(bad, 0)[0] == status
+        outcome = decode(int.from_bytes(bad, "little"), flit)
+        assert outcome.crc_fail == crc_fail
+    assert decode_codeword(_flip(raw, {100: 0x5A}), 0)[1] == 100
+    assert decode_codeword(_flip(raw, {32: 0x1F, 68: 0x42}), 0)[1] == 28
+
+
+def _flip(raw, flips):
+    bad = bytearray(raw)
+    for byte, value in flips.items():
+        bad[byte] ^= value
+    return bad
+
+
+def test_forced_loss_pattern():
+    flit = seal(0x80000000, random.Random(3).getrandbits(1920))
+    outcome = decode(flit ^ UNCORRECTABLE, flit)
+    assert outcome.uncorrectable and outcome.crc_fail
+
+
+def test_crc_against_bitwise():
+    rng = random.Random(5)
+    for _ in range(20):
+        data = bytes(rng.getrandbits(8) for _ in range(244))
+        assert channel_crc(data) == bitwise_crc(data)
+
+
+def test_null_flit_example():
+    header = 0x00C02610
+    flit = seal(header, 0)
+    raw = flit.to_bytes(256, "little")
+    assert raw[244:252] == bytes([0x53, 0xDC, 0x58, 0x11, 0x6C, 0x5E, 0x6B, 0x05])
+    assert raw[252:256] == bytes([0xA3, 0xB2, 0x7F, 0x02])
+    zero = seal(0, 0).to_bytes(256, "little")
+    assert int.from_bytes(zero[244:252], "little") == 0x8536E35EFBC62471
+    assert zero[252:256] == bytes([0x6D, 0xEA, 0xB2, 0x53])
+
+
+# ============================================================================
+# FEC prediction against galois
+# ============================================================================
+
+
+@pytest.mark.parametrize("pattern", ["none", "one", "two_codewords", "two_in_one", "burst"])
+def test_fec_prediction_matches_galois(pattern):
+    rng = random.Random(zlib.crc32(pattern.encode()))
+    for _ in range(60):
+        flit = seal(rng.getrandbits(32), rng.getrandbits(1920))
+        if pattern == "none":
+            error = 0
+        elif pattern == "one":
+            error = symbol_errors(rng, (rng.randrange(2),))
+        elif pattern == "two_codewords":
+            error = symbol_errors(rng, (0, 1))
+        elif pattern == "two_in_one":
+            codeword = rng.randrange(2)
+            first, second = rng.sample(range(128), 2)
+            error = (rng.randrange(1, 256) << (8 * (codeword + 2 * first))) \
+                | (rng.randrange(1, 256) << (8 * (codeword + 2 * second)))
+        else:
+            error = (rng.getrandbits(24) | 1) << rng.randrange(2048 - 24)
+        received = bytearray((flit ^ error).to_bytes(256, "little"))
+        for codeword in (0, 1):
+            status, byte, value = decode_codeword(received, codeword)
+            symbols, errors = jj_ref_rs.decode_galois(received, codeword)
+            if status == "clean":
+                assert errors == 0
+            elif status == "uncorrectable":
+                assert errors == -1
+            else:
+                assert errors == 1
+                fixed = bytearray(received)
+                fixed[byte] ^= value
+                assert jj_ref_rs.codeword(fixed, codeword) == symbols
+        outcome = decode(flit ^ error, flit)
+        if pattern in ("none", "one", "two_codewords"):
+            assert not outcome.crc_fail and not outcome.residual
+            assert outcome.corrected == {"none": 0, "one": 1, "two_codewords": 2}[pattern]
+        if pattern == "two_in_one":
+            assert outcome.crc_fail
+
+
+# ============================================================================
+# Channel: lane words against the recorded flits
+# ============================================================================
+
+
+def receive_words(streams, skews, width, lanes):
+    """Undo known skews and offsets, then descramble and destripe."""
+    aligned = []
+    for lane in range(lanes):
+        words, offset = skews[lane]
+        bits = 0
+        for index, word in enumerate(streams[lane]):
+            bits |= word << (WORD_BITS * index)
+        bits >>= words * WORD_BITS + offset
+        count = len(streams[lane]) - words - 1
+        aligned.append([(bits >> (WORD_BITS * index)) & WORD_MASK for index in range(count)])
+    count = min(len(stream) for stream in aligned)
+    flits, scrambler, framed, pending = [], [scrambler_seed(lane) for lane in range(lanes)], False, []
+    for index in range(count):
+        fields = training_fields(aligned[0][index])
+        if fields is not None:
+            for lane in range(width):
+                if training_fields(aligned[lane][index])["reseed"]:
+                    scrambler[lane] = scrambler_seed(lane)
+            framed, pending = True, []
+            continue
+        if not framed:
+            continue
+        plain = []
+        for lane in range(width):
+            mask, scrambler[lane] = scrambler_step(scrambler[lane])
+            plain.append(aligned[lane][index] ^ mask)
+        pending.append(plain)
+        if len(pending) == 16 // width:
+            flit = 0
+            for word_index, words in enumerate(pending):
+                for lane in range(width):
+                    flit |= words[lane] << (WORD_BITS * (word_index * width + lane))
+            flits.append(flit)
+            pending = []
+    return flits
+
+
+@pytest.mark.parametrize("width", [2, 4, 8, 16])
+def test_channel_maps_errors(width):
+    lanes = 16
+    rng = random.Random(width)
+    plan = ErrorPlan(symbol_prob=0.3, burst_prob=0.2, burst_bits=20, bit_rate=1e-4)
+    direction = Direction(lanes, rng, delay=8, plan=plan)
+    skews = random_skews(rng, lanes)
+    direction.set_skew(skews)
+    flit_count = [0]
+
+    def next_flit():
+        flit_count[0] += 1
+        return seal(header_value({"data": 1, "seq": flit_count[0] % 1024, "ack": 0, "msg": 0}),
+                    rng.getrandbits(1920))
+
+    source = LaneWords(lanes, width, next_flit, training_words=16)
+    streams = [[] for _ in range(lanes)]
+    cycle = 0
+    while len(direction.tap.flits) < 40:
+        strobe = int(cycle % 16 != 15)
+        words = source.step() if strobe else [0] * lanes
+        valid, out, _, _ = direction.step(cycle, strobe, words, (1 << lanes) - 1, 0)
+        if valid:
+            for lane in range(lanes):
+                streams[lane].append(out[lane])
+        cycle += 1
+    for _ in range(40):
+        valid, out, _, _ = direction.step(cycle, 1, source.step(), (1 << lanes) - 1, 0)
+        if valid:
+            for lane in range(lanes):
+                streams[lane].append(out[lane])
+        cycle += 1
+    received = receive_words(streams, skews, width, lanes)
+    records = direction.tap.flits
+    assert len(received) >= 40
+    corrupted = 0
+    for record, flit in zip(records, received):
+        assert record.sealed
+        assert flit == record.flit ^ record.error
+        corrupted += record.corrupted
+    assert corrupted > 5
+
+
+# ============================================================================
+# Two model ends through the channel
+# ============================================================================
+
+
+class ModelLink:
+    def __init__(self, seed, plan_ab, plan_ba, lanes=16, width=16, depth_a=256, depth_b=256, classes=4,
+                 delay_flits=12):
+        self.rng = random.Random(seed)
+        adv = [1020] * classes
+        self.ends = {"a": ModelEnd("a", classes, depth_a, depth_b, adv, self.rng),
+                     "b": ModelEnd("b", classes, depth_b, depth_a, adv, self.rng)}
+        self.sources = {name: PacketSource(self.rng, classes, name) for name in "ab"}
+        self.boards = {name: Scoreboard(name, classes) for name in "ab"}
+        self.ledgers = {name: CreditLedger(classes, adv) for name in "ab"}
+        self.checkers = {"a": WireChecker("a", classes, min(depth_a, depth_b)),
+                         "b": WireChecker("b", classes, min(depth_a, depth_b))}
+        self.directions = {"a": Direction(lanes, self.rng, plan=plan_ab), "b": Direction(lanes, self.rng, plan=plan_ba)}
+        self.lanes_out = {}
+        for name in "ab":
+            end = self.ends[name]
+            self.lanes_out[name] = LaneWords(lanes, width, self._flit_maker(end), training_words=16)
+            self.directions[name].tap.listeners.append(self._listener(name))
+        self.flight = {name: deque([None] * delay_flits) for name in "ab"}
+        self.releases = {name: deque() for name in "ab"}
+        self.classes = classes
+
+    def _flit_maker(self, end):
+        def make():
+            header, payload = end.next_flit()
+            return seal(header_value(header), payload)
+        return make
+
+    def _listener(self, name):
+        def heard(record):
+            self.checkers[name].flit(record)
+            trusted = not (record.corrupted and record.outcome.crc_fail)
+            far = "b" if name == "a" else "a"
+            if trusted:
+                self.checkers[far].far_header(header_fields(record.flit))
+            self.flight[name].append((header_fields(record.flit), (record.flit >> 32) & ((1 << 1920) - 1), trusted))
+        return heard
+
+    def run(self, packets, cycles):
+        for name in "ab":
+            for _ in range(packets):
+                packet = self.sources[name].next()
+                self.boards[name].offer(packet)
+                self.ends[name].offer(packet)
+        cycle = 0
+        while cycle < cycles:
+            for name in "ab":
+                far = "b" if name == "a" else "a"
+                self.directions[name].step(cycle, 1, self.lanes_out[name].step(), (1 << 16) - 1, 0)
+                while len(self.flight[name]) > 12:
+                    entry = self.flight[name].popleft()
+                    if entry is not None:
+                        self.ends[far].receive(*entry)
+                self.ends[name].tick()
+                end = self.ends[far]
+                while end.delivered:
+                    beat = end.delivered.pop(0)
+                    self.boards[name].beat(beat.keep, beat.sop, beat.classes, beat.slots, cycle,
+                                           on_start=self._on_start(name))
+                release = [0] * self.classes
+                queue = self.releases[name]
+                while queue and queue[0][0] <= cycle:
+                    _, cls, credits = queue.popleft()
+                    release[cls] += credits
+                    self.ledgers[name].release(cls, credits)
+                end.release_credits(release)
+            cycle += 1
+            if all(board.outstanding() == 0 for board in self.boards.values()) and cycle % 64 == 0:
+                break
+        return cycle
+
+    def _on_start(self, name):
+        def start(cls, credits):
+            self.ledgers[name].deliver(cls, credits)
+            self.releases[name].append((0, cls, credits))
+        return start
+
+
+@pytest.mark.parametrize("case", ["clean", "correctable", "lossy"])
+def test_model_link_exactly_once(case):
+    plans = {
+        "clean": (ErrorPlan(), ErrorPlan()),
+        "correctable": (ErrorPlan(symbol_prob=0.2), ErrorPlan(symbol_prob=0.2)),
+        "lossy": (ErrorPlan(symbol_prob=0.1, burst_prob=0.05, burst_bits=40),
+                  ErrorPlan(burst_prob=0.05, burst_bits=40)),
+    }[case]
+    link = ModelLink(7, *plans)
+    link.run(packets=120, cycles=40000)
+    for name in "ab":
+        board, checker = link.boards[name], link.checkers[name]
+        board.finish()
+        assert not board.errors, board.errors
+        assert not checker.errors, checker.errors
+        assert not link.ledgers[name].errors
+        assert board.delivered == 120
+        assert checker.rx.crc_fail == sum(r.outcome.crc_fail for r in link.directions[name].tap.flits if r.corrupted)
+        if case == "correctable":
+            assert checker.rx.crc_fail == 0 and checker.tx.replayed == 0
+            assert checker.rx.corrected > 0
+        if case == "lossy":
+            assert checker.rx.crc_fail > 0 or name == "b"
