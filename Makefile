@@ -21,7 +21,7 @@ LINT_RUNS := $(BUILDS)
 ELAB_RUNS := $(ELAB_BUILDS)
 endif
 
-.PHONY: lint elab test tables format model synth pnr
+.PHONY: lint elab test mutants long measure tables regs format model synth pnr
 
 # ============================================================================
 # Checks run by CI
@@ -38,7 +38,11 @@ elab-%:
 	BUILD_DIR=$(BUILD_DIR) scripts/elab.sh $*
 
 test:
-	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) --junitxml=$(BUILD_DIR)/pytest.xml dv
+	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m "not long" --junitxml=$(BUILD_DIR)/pytest.xml dv
+
+# One-line RTL faults of the units that have joined
+mutants:
+	python3 scripts/mutants.py run --ci -j $(JOBS)
 
 # ============================================================================
 # Other targets
@@ -47,6 +51,10 @@ test:
 tables:
 	python3 scripts/gen_tables.py
 	git diff --exit-code -- rtl/common/jj_tables_pkg.sv
+
+regs:
+	python3 scripts/gen_regs.py
+	git diff --exit-code -- sw/jj_dll_regs.h rtl/common/jj_regs_pkg.sv
 
 # With --verify, --inplace only allows several files and writes nothing
 format:
@@ -59,5 +67,29 @@ model:
 	@echo "make model: model/Makefile.inc is not written yet" >&2; exit 1
 endif
 
-synth pnr:
+# Longer top-level runs, outside CI
+long:
+	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m long dv/top
+
+# Latency and goodput targets at x16
+measure:
+	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 dv/top/measure_link.py
+
+# ASAP7 synthesis and timing of each unit, as UNIT.LANES-DEPTH-CLASSES,
+# smallest first
+SYNTH_RUNS ?= jj_credit_mgr.16-256-4 jj_msg_sched.16-256-4 jj_retry_ctrl.16-256-4 \
+              jj_power_mgr.16-256-4 jj_regs.16-256-4 jj_rx_unpack.16-256-4 \
+              jj_tx_packer.16-256-4 jj_rx_check.16-256-4 jj_replay_buf.16-256-4 \
+              jj_reorder_buf.16-256-4 jj_crc_pipe.16-256-4 jj_fec_dec.16-256-4 \
+              jj_lane_tx.16-256-4 jj_flit_builder.16-256-4 jj_lane_rx.16-256-4
+SYNTH_JOBS ?= 3
+
+synth:
+	$(MAKE) --no-print-directory -j$(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_RUNS))
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh table $(SYNTH_RUNS)
+
+synth-%:
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh $*
+
+pnr:
 	@echo "make $@: not built yet" >&2; exit 1

@@ -1061,5 +1061,4 @@ Low-power idle    9         IDLE_ENTRY, SLEEP and WAKE are never entered.
                             IDLE_EN, IDLE_TIME, tx_wake and phy_wake_det are
                             ignored, IDLE_REQ is neither sent nor answered, and
                             IDLE_ENTER and IDLE_EXIT are never set.
-Status fields     11.4      RX_SEQ.HIGH and CREDIT_HELDc read zero
 ================  ========  ====================================================

@@ -1,0 +1,94 @@
+# ============================================================================
+# constraints.sdc : Clocks and port delays of the block and its units
+# ============================================================================
+
+# ============================================================================
+# Clocks
+# ============================================================================
+
+# Times are in picoseconds, the unit of the ASAP7 libraries
+set core_period 1875.0
+set apb_period  10000.0
+
+# A unit has clk, the top level has core_clk and apb_clk
+if {[llength [get_ports -quiet core_clk]]} {
+  set core_port core_clk
+} else {
+  set core_port clk
+}
+create_clock -name core_clk -period $core_period [get_ports $core_port]
+
+if {[llength [get_ports -quiet apb_clk]]} {
+  create_clock -name apb_clk -period $apb_period [get_ports apb_clk]
+
+  # The two clocks are unrelated. Every crossing goes through the APB
+  # crossing's two-flop synchronizers and a handshake, so no path between
+  # them has a single-cycle relation to time.
+  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks apb_clk]
+}
+
+# ============================================================================
+# Port delays
+# ============================================================================
+
+# A port joins logic of this block and logic of its neighbour in one cycle.
+# Either side may use 70% of the period, and the minimum delays stand for a
+# neighbour's clock-to-output and a capturing flop's hold.
+set input_max   0.30
+set input_min   0.02
+set output_max  0.30
+set output_min  -0.01
+
+# Ports of one direction that match any pattern (keep 1) or none (keep 0)
+proc ports_matching {direction patterns keep} {
+  set found {}
+  foreach port [get_ports -quiet -filter "direction == $direction" *] {
+    set name [get_name $port]
+    set hit 0
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        set hit 1
+      }
+    }
+    if {$hit == $keep} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+set apb_ports    {apb_clk apb_p* apb_rst_n}
+set apb_inputs   [ports_matching input [lrange $apb_ports 1 end] 1]
+set apb_outputs  [ports_matching output $apb_ports 1]
+set core_inputs  [ports_matching input [concat $apb_ports clk core_clk] 0]
+set core_outputs [ports_matching output $apb_ports 0]
+
+proc constrain_ports {clock period inputs outputs} {
+  global input_max input_min output_max output_min
+  if {[llength $inputs]} {
+    set_input_delay -clock $clock -max [expr {$input_max * $period}] $inputs
+    set_input_delay -clock $clock -min [expr {$input_min * $period}] $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -clock $clock -max [expr {$output_max * $period}] $outputs
+    set_output_delay -clock $clock -min [expr {$output_min * $period}] $outputs
+  }
+}
+
+constrain_ports core_clk $core_period $core_inputs $core_outputs
+if {[llength [get_clocks -quiet apb_clk]]} {
+  constrain_ports apb_clk $apb_period $apb_inputs $apb_outputs
+}
+
+# ============================================================================
+# Drive and load
+# ============================================================================
+
+# Reset is one high-fanout net that layout buffers, so it is driven ideally
+# here. Every other input is driven by a two-fold buffer.
+set driven_inputs [ports_matching input [list apb_* clk core_clk rst] 0]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
+if {[llength $apb_inputs]} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $apb_inputs
+}
+set_load 4.0 [all_outputs]

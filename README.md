@@ -12,6 +12,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang and Verible on the
 | `make elab` | Yosys read_slang on the builds in `ELAB_BUILDS`, then checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | All cocotb tests under `dv/` through pytest, on up to 8 workers (`JOBS`) |
 | `make model` | Protocol models with rumur, not part of CI |
+| `make synth` | ASAP7 synthesis and slow-corner timing of every unit at the default build, described with its results in `syn/README.rst`, not part of CI |
 
 Builds are named LANES-DEPTH-CLASSES, and the default build is 16-256-4. Simulation models, logs and the pytest report go under `build/`, or under the folder given by `BUILD_DIR`.
 
