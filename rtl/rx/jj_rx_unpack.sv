@@ -36,14 +36,20 @@ module jj_rx_unpack
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned POS_BITS = 5;
   localparam int unsigned END_BITS = 9;
   localparam int unsigned FLIT_STARTS = 4;
   localparam int unsigned SUM_BITS = 9;
   localparam int unsigned DESC_CLASS_LSB = 8;
 
-  typedef logic [POS_BITS-1:0] pos_t;
   typedef logic [END_BITS-1:0] end_t;
+  typedef logic [FLIT_SLOTS:0] next_t;
+
+  // Class and credits of the packet started by one chain step
+  typedef struct packed {
+    logic       taken;
+    logic [1:0] cls;
+    logic [6:0] credits;
+  } step_t;
 
   // Parsed beat between the parse stage, the output register and the skid
   typedef struct packed {
@@ -95,19 +101,31 @@ module jj_rx_unpack
   // ==========================================================================
   // Stage 2: descriptor fields of every slot
   // ==========================================================================
+  // The end of every slot's packet is kept as a one-hot successor over the
+  // flit's slots (bit FLIT_SLOTS set when it lies past the flit) and as the
+  // count left for the next flit, so each chain step is a single AND-OR.
 
-  end_t                  slot_end [FLIT_SLOTS];
-  logic [FLIT_SLOTS-1:0] slot_pad;
-  logic [FLIT_SLOTS-1:0] slot_bad;
-  end_t                  s2_end   [FLIT_SLOTS];
-  logic [FLIT_SLOTS-1:0] s2_pad;
-  logic [FLIT_SLOTS-1:0] s2_bad;
+  next_t                  slot_next[FLIT_SLOTS];
+  end_t                   slot_rest[FLIT_SLOTS];
+  logic  [FLIT_SLOTS-1:0] slot_pad;
+  logic  [FLIT_SLOTS-1:0] slot_bad;
+  next_t                  s2_next  [FLIT_SLOTS];
+  end_t                   s2_rest  [FLIT_SLOTS];
+  logic  [FLIT_SLOTS-1:0] s2_pad;
+  logic  [FLIT_SLOTS-1:0] s2_bad;
 
   always_comb begin
     for (int s = 0; s < FLIT_SLOTS; s++) begin
       desc_t desc;
-      desc        = desc_t'(s1_payload[s*SLOT_BITS+:DESC_BITS]);
-      slot_end[s] = END_BITS'(s) + END_BITS'(desc.len_m1) + END_BITS'(1);
+      end_t  slot_end;
+      desc         = desc_t'(s1_payload[s*SLOT_BITS+:DESC_BITS]);
+      slot_end     = END_BITS'(s) + END_BITS'(desc.len_m1) + END_BITS'(1);
+      slot_rest[s] = slot_end - END_BITS'(FLIT_SLOTS);
+      slot_next[s] = '0;
+      for (int p = 0; p < FLIT_SLOTS; p++) begin
+        slot_next[s][p] = slot_end == END_BITS'(p);
+      end
+      slot_next[s][FLIT_SLOTS] = slot_end >= END_BITS'(FLIT_SLOTS);
       slot_pad[s] = desc_is_pad(desc);
       slot_bad[s] = !slot_pad[s] && !desc_is_valid(desc, CLASSES);
     end
@@ -124,7 +142,8 @@ module jj_rx_unpack
   always_ff @(posedge clk) begin
     if (advance && s1_valid) begin
       s2_payload <= s1_payload;
-      s2_end     <= slot_end;
+      s2_next    <= slot_next;
+      s2_rest    <= slot_rest;
       s2_pad     <= slot_pad;
       s2_bad     <= slot_bad;
     end
@@ -135,63 +154,67 @@ module jj_rx_unpack
   // ==========================================================================
   // Up to four descriptors per flit, each found from the end of the one
   // before. Packets are at least four slots, so the fifth position is always
-  // past the flit.
+  // past the flit. Each step selects the class and credits of its own start,
+  // so every class sum adds four values and not one per slot.
 
-  end_t       remain;
-  logic       stopped;
-  end_t       position    [FLIT_STARTS+1];
-  logic       chain_done  [FLIT_STARTS+1];
-  pos_t       keep_end;
-  logic       chain_bad;
-  end_t       remain_next;
-  beat_info_t parsed;
+  end_t                        remain;
+  logic                        stopped;
+  logic                        remain_past;
+  logic       [FLIT_SLOTS-1:0] position    [FLIT_STARTS+1];
+  logic       [FLIT_SLOTS-1:0] start       [  FLIT_STARTS];
+  logic       [FLIT_SLOTS-1:0] starts;
+  logic       [FLIT_SLOTS-1:0] ends;
+  logic                        cut_below;
+  logic                        chain_bad;
+  end_t                        remain_next;
+  beat_info_t                  parsed;
+  step_t                       parsed_step [  FLIT_STARTS];
+
+  assign remain_past = remain >= END_BITS'(FLIT_SLOTS);
 
   always_comb begin
-    logic [1:0] cls;
-    cls           = '0;
-    parsed        = '0;
-    parsed.data   = BEAT_BITS'(s2_payload);
-    keep_end      = pos_t'(FLIT_SLOTS);
-    chain_bad     = 1'b0;
-    remain_next   = '0;
-    position[0]   = remain;
-    chain_done[0] = 1'b0;
+    for (int s = 0; s < FLIT_SLOTS; s++) begin
+      position[0][s] = !remain_past && remain == END_BITS'(s);
+    end
+    remain_next = remain_past ? remain - END_BITS'(FLIT_SLOTS) : '0;
+    ends        = '0;
+
+    // Chain steps
     for (int j = 0; j < FLIT_STARTS; j++) begin
-      position[j+1]   = position[j];
-      chain_done[j+1] = chain_done[j];
-      if (!chain_done[j]) begin
-        if (position[j] >= END_BITS'(FLIT_SLOTS)) begin
-          chain_done[j+1] = 1'b1;
-          remain_next     = position[j] - END_BITS'(FLIT_SLOTS);
-        end else begin
-          for (int s = 0; s < FLIT_SLOTS; s++) begin
-            if (position[j] == END_BITS'(s)) begin
-              if (s2_pad[s] || s2_bad[s]) begin
-                chain_done[j+1] = 1'b1;
-                keep_end        = pos_t'(s);
-                chain_bad       = s2_bad[s];
-              end else begin
-                cls                = s2_payload[s*SLOT_BITS+DESC_CLASS_LSB+:2];
-                position[j+1]      = s2_end[s];
-                parsed.sop[s]      = 1'b1;
-                parsed.cls[2*s+:2] = cls;
-                for (int c = 0; c < CLASSES; c++) begin
-                  if (cls == 2'(c)) begin
-                    parsed.credits[c] = parsed.credits[c] +
-                        SUM_BITS'(desc_credits(s2_payload[s*SLOT_BITS+:8]));
-                  end
-                end
-              end
-            end
+      start[j] = position[j] & ~s2_pad & ~s2_bad;
+      ends |= position[j] & (s2_pad | s2_bad);
+      position[j+1]  = '0;
+      parsed_step[j] = '0;
+      for (int s = 0; s < FLIT_SLOTS; s++) begin
+        if (start[j][s]) begin
+          position[j+1] |= s2_next[s][FLIT_SLOTS-1:0];
+          parsed_step[j].taken |= 1'b1;
+          parsed_step[j].cls |= s2_payload[s*SLOT_BITS+DESC_CLASS_LSB+:2];
+          parsed_step[j].credits |= desc_credits(s2_payload[s*SLOT_BITS+:8]);
+          if (s2_next[s][FLIT_SLOTS]) begin
+            remain_next |= s2_rest[s];
           end
         end
       end
     end
-    if (!chain_done[FLIT_STARTS]) begin
-      remain_next = position[FLIT_STARTS] - END_BITS'(FLIT_SLOTS);
+
+    // Beat fields
+    starts = '0;
+    for (int j = 0; j < FLIT_STARTS; j++) begin
+      starts |= start[j];
     end
+    chain_bad   = |(ends & s2_bad);
+
+    parsed      = '0;
+    parsed.data = BEAT_BITS'(s2_payload);
+    cut_below   = 1'b0;
     for (int s = 0; s < FLIT_SLOTS; s++) begin
-      parsed.keep[s] = pos_t'(s) < keep_end;
+      cut_below      = cut_below | ends[s];
+      parsed.keep[s] = !cut_below;
+      parsed.sop[s]  = starts[s];
+      if (starts[s]) begin
+        parsed.cls[2*s+:2] = s2_payload[s*SLOT_BITS+DESC_CLASS_LSB+:2];
+      end
     end
   end
 
@@ -204,7 +227,7 @@ module jj_rx_unpack
   beat_info_t abort_beat;
 
   assign s2_take      = advance && s2_valid && !stopped && !link_down;
-  assign parsed_valid = s2_take && keep_end != '0;
+  assign parsed_valid = s2_take && !ends[0];
 
   always_comb begin
     abort_beat     = '0;
@@ -235,6 +258,24 @@ module jj_rx_unpack
   assign desc_error = stopped;
 
   // ==========================================================================
+  // Credit sums
+  // ==========================================================================
+
+  beat_info_t summed_beat;
+
+  always_comb begin
+    logic [FLIT_STARTS-1:0][SUM_BITS-1:0] part;
+    summed_beat = parsed;
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int j = 0; j < FLIT_STARTS; j++) begin
+        part[j] = parsed_step[j].taken && parsed_step[j].cls == 2'(c) ?
+            SUM_BITS'(parsed_step[j].credits) : '0;
+      end
+      summed_beat.credits[c] = (part[0] + part[1]) + (part[2] + part[3]);
+    end
+  end
+
+  // ==========================================================================
   // Output register and skid
   // ==========================================================================
 
@@ -246,7 +287,7 @@ module jj_rx_unpack
   logic       out_fire;
 
   assign push_valid = abort_push || parsed_valid;
-  assign push_beat  = abort_pending ? abort_beat : parsed;
+  assign push_beat  = abort_pending ? abort_beat : summed_beat;
   assign out_fire   = out_valid && rx_tready;
 
   always_ff @(posedge clk) begin
