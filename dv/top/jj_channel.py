@@ -378,6 +378,7 @@ class WireTap:
         self.listeners = []
         self.epoch_listeners = []
         self.in_training = False
+        self.live = None
         self.count = 0
 
     def reset(self):
@@ -434,8 +435,11 @@ class WireTap:
                 if fields["reseed"]:
                     self.scrambler[lane] = scrambler_seed(lane)
         if lane0 is not None:
-            if not self.in_training:
+            # A link-down in RETRAIN turns LIVE from 1 to 0 inside one run of
+            # training, and that change starts a new epoch as well
+            if not self.in_training or lane0["live"] != self.live:
                 self.in_training = True
+                self.live = lane0["live"]
                 for listener in self.epoch_listeners:
                     listener(lane0["live"])
             self.training_seen += 1

@@ -493,8 +493,9 @@ class CreditLedger:
 class Scoreboard:
     """Packets of one direction: exactly once, in order, unchanged.
 
-    Packets accepted before a link-down may be lost; that boundary is set by
-    allow_loss_before(). Every other packet must arrive, in stream order.
+    Packets accepted before the sender's last link-down may be lost, and
+    allow_loss_before() sets that boundary. Every other packet must arrive,
+    in stream order.
     """
 
     def __init__(self, name, classes):
@@ -564,23 +565,27 @@ class Scoreboard:
                 self.open = None
 
     def _complete(self, slots, cycle):
-        while self.order:
-            index = self.order[0]
-            expected = self.sent[index]
-            if expected.slots == slots:
-                self.order.popleft()
-                del self.sent[index]
-                self.delivered += 1
-                self.per_class[expected.cls] += 1
-                self.bytes += expected.nbytes
-                self.delivered_at[index] = cycle
-                return
-            if index < self.loss_limit:
-                self.order.popleft()
-                del self.sent[index]
-                self.lost += 1
-                continue
-            break
+        if self.order and self.sent[self.order[0]].slots == slots:
+            index = self.order.popleft()
+            expected = self.sent.pop(index)
+            self.delivered += 1
+            self.per_class[expected.cls] += 1
+            self.bytes += expected.nbytes
+            self.delivered_at[index] = cycle
+            return
+
+        # Packets cut by a link-down are the last ones before the boundary, so
+        # a loss is taken only when a later packet arrives, and it takes every
+        # packet left below the boundary
+        for index in self.order:
+            if index >= self.loss_limit:
+                if self.sent[index].slots == slots:
+                    while self.order[0] != index:
+                        del self.sent[self.order.popleft()]
+                        self.lost += 1
+                    self._complete(slots, cycle)
+                    return
+                break
         for index in self.order:
             if self.sent[index].slots == slots:
                 self.error(f"packet {index} delivered out of order, packet {self.order[0]} expected first")
@@ -593,6 +598,7 @@ class Scoreboard:
     def finish(self):
         """Every packet beyond the loss boundary must have been delivered."""
         missing = [index for index in self.order if index >= self.loss_limit]
+        self.lost += len(self.order) - len(missing)
         if missing:
             self.error(f"{len(missing)} packets never delivered, first {missing[0]}")
 

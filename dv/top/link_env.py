@@ -302,10 +302,14 @@ class LinkEnv:
         return heard
 
     def _epoch_listener(self, name):
+        # Training with LIVE = 0 follows the sender's link-down or core reset,
+        # and the sender accepts no beat from then until ACTIVE. Packets it
+        # accepted before may be lost, and every later one must arrive.
         def training(live):
             self.checkers[name].epoch(live)
             if not live:
                 self.ledgers[name].link_up()
+                self.boards[name].allow_loss_before(self.ends[name].packets_accepted)
         return training
 
     async def _cycle_loop(self):
@@ -339,11 +343,10 @@ class LinkEnv:
                 far.sig["phy_rx_lane_up"].value = previous_up[name] & rx_enabled
                 far.sig["phy_wake_det"].value = far_wake
 
-            # Streams and credits of each end
+            # Streams and credits of each end. A TX handshake is counted in
+            # core reset as well, because the source drops the beat then too.
             for name in "ab":
                 end = self.ends[name]
-                if end.in_reset:
-                    continue
                 if int(end.sig["tx_tvalid"].value) and int(end.sig["tx_tready"].value):
                     beat = end.beats_offered.popleft()
                     end.accepted += 1
@@ -351,6 +354,8 @@ class LinkEnv:
                         end.packets_accepted = beat.first_packet + bin(beat.sop).count("1")
                     if self.track_latency:
                         end.accept_log.append((cycle, beat.slots[0]))
+                if end.in_reset:
+                    continue
                 valid = int(end.sig["rx_tvalid"].value)
                 if valid and (not end.rx_prev_valid or end.rx_prev_accept):
                     end.beat_starts.append(cycle)

@@ -7,7 +7,7 @@ import os
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
 from jj_link_model import PACKET_SLOTS_MAX
@@ -332,6 +332,10 @@ async def reset_alone(dut):
 
     dut._log.info("%s reset of end %s at cycle %d", domain, name, env.cycle)
     if domain == "core":
+        # Assert between edges, so that the ports sampled on the next falling
+        # edge already show the reset
+        await RisingEdge(dut.core_clk)
+        await Timer(200, unit="ps")
         end.sig["core_rst_n"].value = 0
         end.in_reset = True
         await env.cycles(3)
@@ -358,8 +362,6 @@ async def reset_alone(dut):
         end.in_reset = False
         await apb_after(env, end)
         await env.wait_active(limit=60000)
-        for key in "ab":
-            env.boards[key].allow_loss_before(env.ends[key].packets_accepted)
         downs = await other.read("LINK_DOWNS")
         assert downs >= 1, f"end {other.name}: LINK_DOWNS {downs} after the far core reset"
     else:

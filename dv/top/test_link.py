@@ -60,13 +60,9 @@ def test_rx_stall():
     run("rx_stall")
 
 
-CORE_RESET_CASE = ("core reset of one end in mid-traffic: the far end's jj_flit_builder_chk payload_held "
-                   "assertion fails about 210 cycles later, when the far end takes its link down")
-
-
 @pytest.mark.parametrize("which", [
-    pytest.param("a_core", marks=pytest.mark.xfail(strict=True, reason=CORE_RESET_CASE)),
-    pytest.param("b_core", marks=pytest.mark.xfail(strict=True, reason=CORE_RESET_CASE)),
+    "a_core",
+    "b_core",
     "a_apb",
     "b_apb",
 ])

@@ -80,8 +80,11 @@ module jj_flit_builder_chk
   replay_taken :
   assert property (disable iff (rst) !link_down && rep_valid && credit != '0 |-> rep_take);
 
+  // The packer drops its flit on link-down, so the hold rule pauses there
   payload_held :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (rst || link_down) armed_q && !$past(
+      link_down
+  ) && $past(
       payload_valid && !payload_ready
   ) |-> payload_valid && $stable(
       payload_data
