@@ -12,7 +12,7 @@ module jj_fec_dec
     jj_rx_flit_if.dst  rx,
     jj_dec_flit_if.src dec,
 
-    // Stage 0 syndromes, stage 1 locate and correct
+    // Stage 0 syndromes, stage 1 locate and correct, one cycle late
     output logic [1:0] stage_en,
 
     // Counter events, one per codeword
@@ -29,6 +29,7 @@ module jj_fec_dec
   crc_t                                null_crc;
   par_t                                null_par;
   logic                                clean_null;
+  logic  [          1:0]               engine_en;
 
   logic  [ SYN_BITS-1:0][SEGMENTS-1:0] syn_segment;
   syn_t                                syndromes;
@@ -64,8 +65,18 @@ module jj_fec_dec
   assign clean_null = !rx_hdr.data && (rx.flit[PAYLOAD_LSB+:PAYLOAD_BITS] == '0) &&
       (rx.flit[CRC_LSB+:CRC_BITS] == null_crc) && (rx.flit[PAR_LSB+:PAR_BITS] == null_par);
 
-  assign stage_en[0] = !rst && rx.valid && !clean_null;
-  assign stage_en[1] = !rst && syn_valid_q && !syn_null_q;
+  assign engine_en[0] = !rst && rx.valid && !clean_null;
+  assign engine_en[1] = !rst && syn_valid_q && !syn_null_q;
+
+  // The output copy feeds only the activity counters. It is registered so
+  // that the clean-null check on the input never reaches an output port.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_en <= '0;
+    end else begin
+      stage_en <= engine_en;
+    end
+  end
 
   // ==========================================================================
   // Syndromes
@@ -99,7 +110,7 @@ module jj_fec_dec
   end
 
   always_ff @(posedge clk) begin
-    if (stage_en[0]) begin
+    if (engine_en[0]) begin
       syn_flit_q <= rx.flit;
       syn_q      <= syndromes;
     end
@@ -154,8 +165,8 @@ module jj_fec_dec
     end else begin
       out_valid_q     <= syn_valid_q;
       out_null_q      <= syn_valid_q && syn_null_q;
-      corrected_q     <= stage_en[1] ? single_error : '0;
-      uncorrectable_q <= stage_en[1] && !(&(single_error | error_free));
+      corrected_q     <= engine_en[1] ? single_error : '0;
+      uncorrectable_q <= engine_en[1] && !(&(single_error | error_free));
     end
   end
 
@@ -166,7 +177,7 @@ module jj_fec_dec
   end
 
   always_ff @(posedge clk) begin
-    if (stage_en[1]) begin
+    if (engine_en[1]) begin
       out_flit_q <= fixed_flit;
     end
   end

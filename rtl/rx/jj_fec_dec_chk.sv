@@ -84,7 +84,7 @@ bind jj_fec_dec jj_fec_dec_chk u_jj_fec_dec_chk (
     .dec_hdr            (dec.flit[HDR_BITS-1:0]),
     .corrected          (dec.corrected),
     .uncorrectable      (dec.uncorrectable),
-    .stage_en           (stage_en),
+    .stage_en           (engine_en),
     .corrected_event    (corrected_event),
     .uncorrectable_event(uncorrectable_event)
 );

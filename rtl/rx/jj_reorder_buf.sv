@@ -19,7 +19,7 @@ module jj_reorder_buf
     jj_local_if.rob   status,
     jj_payload_if.src stream,
 
-    // Bank access enables and sleep
+    // Bank access enables one cycle late, and sleep
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep
 );
@@ -233,37 +233,38 @@ module jj_reorder_buf
   // Banks
   // ==========================================================================
 
+  logic     [BANKS-1:0] bank_access;
   logic     [BANKS-1:0] bank_we;
-  addr_t                bank_addr [BANKS];
-  payload_t             bank_wdata[BANKS];
-  payload_t             bank_rdata[BANKS];
+  addr_t                bank_addr   [BANKS];
+  payload_t             bank_wdata  [BANKS];
+  payload_t             bank_rdata  [BANKS];
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_en[bank]    = 1'b0;
-      bank_we[bank]    = 1'b0;
-      bank_addr[bank]  = '0;
-      bank_wdata[bank] = store.wr_payload;
+      bank_access[bank] = 1'b0;
+      bank_we[bank]     = 1'b0;
+      bank_addr[bank]   = '0;
+      bank_wdata[bank]  = store.wr_payload;
     end
     for (int half = 0; half < HALVES; half++) begin
       if (drain[half]) begin
-        bank_en[bank_of(skid_index[half])]    = 1'b1;
-        bank_we[bank_of(skid_index[half])]    = 1'b1;
-        bank_addr[bank_of(skid_index[half])]  = addr_of(skid_index[half]);
-        bank_wdata[bank_of(skid_index[half])] = skid_payload[half];
+        bank_access[bank_of(skid_index[half])] = 1'b1;
+        bank_we[bank_of(skid_index[half])]     = 1'b1;
+        bank_addr[bank_of(skid_index[half])]   = addr_of(skid_index[half]);
+        bank_wdata[bank_of(skid_index[half])]  = skid_payload[half];
       end else if (write_direct[half]) begin
-        bank_en[bank_of(write_index)]   = 1'b1;
-        bank_we[bank_of(write_index)]   = 1'b1;
-        bank_addr[bank_of(write_index)] = addr_of(write_index);
+        bank_access[bank_of(write_index)] = 1'b1;
+        bank_we[bank_of(write_index)]     = 1'b1;
+        bank_addr[bank_of(write_index)]   = addr_of(write_index);
       end
     end
     if (read_first) begin
-      bank_en[bank_of(read_index)]   = 1'b1;
-      bank_addr[bank_of(read_index)] = addr_of(read_index);
+      bank_access[bank_of(read_index)] = 1'b1;
+      bank_addr[bank_of(read_index)]   = addr_of(read_index);
     end
     if (read_second) begin
-      bank_en[bank_of(second_index)]   = 1'b1;
-      bank_addr[bank_of(second_index)] = addr_of(second_index);
+      bank_access[bank_of(second_index)] = 1'b1;
+      bank_addr[bank_of(second_index)]   = addr_of(second_index);
     end
   end
 
@@ -274,13 +275,23 @@ module jj_reorder_buf
         .SLICE_WIDTH(BEAT_BITS / 8)
     ) u_sram (
         .clk  (clk),
-        .en   (bank_en[bank]),
+        .en   (bank_access[bank]),
         .we   (bank_we[bank]),
         .addr (bank_addr[bank]),
         .wdata(bank_wdata[bank]),
         .rdata(bank_rdata[bank]),
         .sleep(bank_sleep[bank])
     );
+  end
+
+  // The output copy feeds only the activity counters. It is registered so
+  // that the arrival compare never reaches an output port.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bank_en <= '0;
+    end else begin
+      bank_en <= bank_access;
+    end
   end
 
   // ==========================================================================

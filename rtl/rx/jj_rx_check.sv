@@ -139,8 +139,13 @@ module jj_rx_check
   logic               forward;
   logic               fill;
   logic               dup;
-  seq_t               gap;
+  logic               opening;
+  seq_t               distance;
+  count_t             gap;
   logic               release_moved;
+
+  // Offset minus frontier, taken straight from H to keep it off the release
+  assign distance      = hdr.seq - high;
 
   assign offset        = hdr.seq - rob.rel_seq;
   assign frontier      = high - rob.rel_seq;
@@ -155,7 +160,8 @@ module jj_rx_check
   assign fill          = good_data && in_fill && !stored;
   assign forward       = fill || (good_data && in_new);
   assign dup           = good_data && (behind || (in_fill && stored));
-  assign gap           = ((good_data && in_new) || null_gap) ? offset - frontier : '0;
+  assign opening       = (good_data && in_new) || null_gap;
+  assign gap           = opening ? count_t'(distance) : '0;
   assign release_moved = rob.rel_seq != release_prev;
 
   // ==========================================================================
@@ -185,20 +191,18 @@ module jj_rx_check
     end
   end
 
-  assign allocate   = gap != '0 && gap <= seq_t'(free_count);
-  assign table_full = gap != '0 && gap > seq_t'(free_count);
+  assign allocate   = opening && distance != '0 && distance <= seq_t'(free_count);
+  assign table_full = opening && distance != '0 && distance > seq_t'(free_count);
 
-  // New holes H, H+1, ... go to free entries in index order
+  // New holes H, H+1, ... go to free entries in index order. Each entry
+  // counts the free entries below it, which depends on the table alone.
   always_comb begin
-    seq_t next_hole;
-    next_hole = high;
+    logic [HOLE_BITS:0] free_below;
+    free_below = '0;
     for (int i = 0; i < MAX_HOLES; i++) begin
-      hole_alloc[i] = 1'b0;
-      alloc_seq[i]  = next_hole;
-      if (allocate && !hole_valid[i] && next_hole != high + gap) begin
-        hole_alloc[i] = 1'b1;
-        next_hole     = next_hole + 1'b1;
-      end
+      hole_alloc[i] = allocate && !hole_valid[i] && free_below < distance[HOLE_BITS:0];
+      alloc_seq[i]  = high + seq_t'(free_below);
+      free_below    = free_below + {{HOLE_BITS{1'b0}}, !hole_valid[i]};
     end
   end
 
@@ -337,7 +341,7 @@ module jj_rx_check
       end else if (null_gap) begin
         high <= hdr.seq;
       end
-      missing <= missing + count_t'(gap) - count_t'(fill);
+      missing <= missing + gap - count_t'(fill);
     end
   end
 

@@ -128,6 +128,7 @@ class Bench:
         self.dut = dut
         self.pipe = deque([None] * LATENCY, maxlen=LATENCY)
         self.enable_history = False
+        self.enables_seen = None
         self.reset = False
         self.results = []
         self.flits = 0
@@ -155,11 +156,14 @@ class Bench:
         dut.in_valid.value = int(flit is not None)
         dut.in_flit.value = int.from_bytes(flit, "little") if flit is not None else random.getrandbits(2048)
         await ReadOnly()
-        assert bool(int(dut.stage_en.value) & 2) == (self.enable_history and not self.reset), "correct stage enable"
 
+        # The enable outputs show the stage enables of the cycle before, which
+        # are unknown before the first reset edge
+        if self.enables_seen is not None:
+            assert int(dut.stage_en.value) == self.enables_seen, "stage enables"
         expected_now = reference(flit) if flit is not None else None
         syndrome_en = expected_now is not None and not expected_now["null"]
-        assert bool(int(dut.stage_en.value) & 1) == (syndrome_en and not self.reset), "syndrome stage enable"
+        self.enables_seen = 0 if self.reset else int(syndrome_en) | int(self.enable_history) << 1
 
         if self.reset:
             self.pipe.extend([None] * LATENCY)
