@@ -6,7 +6,7 @@ SHELL := /bin/bash
 
 # Builds as LANES-DEPTH-CLASSES, the default first
 BUILDS      ?= 16-256-4 4-256-4 8-256-4 16-64-4 16-128-4 16-256-1 16-256-2 16-256-3
-ELAB_BUILDS ?= 16-256-4
+ELAB_BUILDS ?= $(BUILDS)
 BUILD_DIR   ?= build
 JOBS        ?= $(shell n=$$(nproc); echo $$((n < 8 ? n : 8)))
 # Generated packages keep their generator's layout
