@@ -78,13 +78,14 @@ The shared definitions are the package ``jj_pkg`` (flit geometry, header and mes
 3.1 Transmit
 ------------
 
-The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 9 cycles, or 10 when the PHY skips a strobe, against the limit of 12.
+The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 10 cycles, or 11 when the PHY skips a strobe, against the limit of 12.
 
 ===============  =================================================  ======
 Unit             Stage                                              Cycles
 ===============  =================================================  ======
 Packer           Stream input register                              1
 Packer           Slot FIFO write                                    1
+Packer           Flit window register                               1
 Packer           Credit gate, close rule, payload output register   1
 Flit builder     New or replay select, sequence number, replay      1
                  write
@@ -93,7 +94,7 @@ Flit builder     RS encoder                                         1
 Lane transmit    Lane FIFO, passed through when empty               0
 Lane transmit    Late stamp, striping, scrambling, PHY register     1
 Lane transmit    Wait for the strobe, at most                       1
-Total                                                               10
+Total                                                               11
 ===============  =================================================  ======
 
 The flit builder takes a flit in cycle T and presents it to lane transmit in cycle T+5, and its pipeline never stalls. It issues flits against a count of free entries in the 8-flit lane FIFO, spending one when it takes a flit and regaining one when lane transmit pops, so a taken flit never waits inside the CRC pipeline. A replay offer always wins the take over a new payload.
@@ -166,7 +167,7 @@ The other buffers are flip-flops, as listed in the table below.
 ===============  =============================================================
 Unit             Storage
 ===============  =============================================================
-Packer           Slot FIFO of 48 slots and one payload output register
+Packer           Slot FIFO of 64 slots and one payload output register
 Lane transmit    Lane FIFO of 8 flits
 Retry control    Selective queue of 8 sequence numbers
 Lane receive     Deskew delay lines of 8 words per lane

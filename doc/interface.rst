@@ -135,7 +135,7 @@ The valid slots of successive beats form one slot stream in slot order. A beat h
 
 tx_tready is low in core reset, in the states DISABLED, TRAIN and INIT, after a fatal framing error, and while the packer has no room for a beat. It can be high in the states ACTIVE, IDLE_ENTRY, SLEEP, WAKE and RETRAIN, except in a retrain that began in INIT. A beat accepted while the link is idle or entering idle is held in the block and wakes the link.
 
-tx_credits is a registered output. For class c it shows the credits that the far end has granted, less the credits of the packets that have passed the credit gate (section 4.4). It falls in the cycle after a packet passes the gate and rises in the cycle after a trusted CREDIT message is processed. Packets that are accepted on the port but still wait in front of the gate are not yet subtracted, so a transaction layer that must never block the port subtracts them itself. A class shows zero from a link-down until its first CREDIT after link-up.
+tx_credits is a registered output. For class c it shows the credits that the far end has granted, less the credits of the packets that have passed the credit gate (section 4.4). It falls in the second cycle after a packet passes the gate and rises in the cycle after a trusted CREDIT message is processed. Packets that are accepted on the port but still wait in front of the gate are not yet subtracted, so a transaction layer that must never block the port subtracts them itself. A class shows zero from a link-down until its first CREDIT after link-up.
 
 tx_wake is a level. While it is high the block makes no idle request, and an idle link wakes (section 9).
 

@@ -35,12 +35,12 @@ module jj_tx_packer
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned FIFO_SLOTS = 48;
+  localparam int unsigned FIFO_SLOTS = 64;
   localparam int unsigned PTR_BITS = 6;
+  localparam int unsigned COUNT_BITS = 7;
   localparam int unsigned POS_BITS = 5;
   localparam int unsigned END_BITS = 9;
   localparam int unsigned WINDOW_STARTS = 4;
-  localparam int unsigned RANK_BITS = 3;
   localparam int unsigned PKT_CREDIT_BITS = 7;
   localparam int unsigned CONSUME_BITS = 9;
   localparam int unsigned WRITE_ROOM = FIFO_SLOTS - BEAT_SLOTS;
@@ -79,7 +79,7 @@ module jj_tx_packer
   logic     [FIFO_SLOTS-1:0] fifo_last;
   ptr_t                      head;
   ptr_t                      tail;
-  logic     [  PTR_BITS-1:0] count;
+  logic     [COUNT_BITS-1:0] count;
 
   logic                      out_valid;
   payload_t                  out_payload;
@@ -96,7 +96,7 @@ module jj_tx_packer
   logic fifo_room;
   logic in_take;
 
-  assign fifo_room = count <= PTR_BITS'(WRITE_ROOM);
+  assign fifo_room = count <= COUNT_BITS'(WRITE_ROOM);
   assign in_take   = in_valid && fifo_room;
   assign tx_tready = !flush && link_active && !fatal && (!in_valid || fifo_room);
 
@@ -283,91 +283,212 @@ module jj_tx_packer
   end
 
   // ==========================================================================
-  // Flit window at the FIFO head
+  // Read ahead of the FIFO head
   // ==========================================================================
+  // The tags of two flits of slots are read from the current head, so the
+  // window tags for the next cycle are a 16-way select by the pop count
+  // instead of pointer arithmetic behind the credit gate. Slots written in
+  // this cycle reach the window one cycle later. The slot data is read at the
+  // head in the gate cycle and only feeds the payload register.
 
-  slot_t                  window_data  [FLIT_SLOTS];
-  logic  [FLIT_SLOTS-1:0] window_start;
-  logic  [FLIT_SLOTS-1:0] window_last;
-  pos_t                   window_fill;
+  localparam int unsigned AHEAD_SLOTS = 2 * FLIT_SLOTS;
+
+  logic  [    AHEAD_SLOTS-1:0] ahead_start;
+  logic  [    AHEAD_SLOTS-1:0] ahead_last;
+  logic  [                1:0] ahead_class  [AHEAD_SLOTS];
+  logic  [PKT_CREDIT_BITS-1:0] ahead_credits[AHEAD_SLOTS];
+  slot_t                       window_data  [ FLIT_SLOTS];
 
   always_comb begin
-    window_fill = count >= PTR_BITS'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count);
-    for (int k = 0; k < FLIT_SLOTS; k++) begin
+    for (int j = 0; j < AHEAD_SLOTS; j++) begin
       ptr_t index;
-      index           = ptr_add(head, PTR_BITS'(k));
-      window_data[k]  = fifo_data[index];
-      window_start[k] = fifo_start[index] && pos_t'(k) < window_fill;
-      window_last[k]  = fifo_last[index];
+      index            = ptr_add(head, PTR_BITS'(j));
+      ahead_start[j]   = fifo_start[index] && COUNT_BITS'(j) < count;
+      ahead_last[j]    = fifo_last[index];
+      ahead_class[j]   = fifo_data[index][DESC_CLASS_LSB+:2];
+      ahead_credits[j] = desc_credits(fifo_data[index][7:0]);
+    end
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      window_data[k] = fifo_data[ptr_add(head, PTR_BITS'(k))];
     end
   end
 
   // ==========================================================================
-  // Credit gate over the first four packet starts
+  // Flit window register
   // ==========================================================================
 
+  logic [       FLIT_SLOTS:0] pop_select;
+  logic [     FLIT_SLOTS-1:0] start_next;
+  logic [     FLIT_SLOTS-1:0] last_next;
+  logic [                1:0] class_next    [FLIT_SLOTS];
+  logic [PKT_CREDIT_BITS-1:0] credits_next  [FLIT_SLOTS];
+  pos_t                       pop_count;
+  logic [     COUNT_BITS-1:0] count_left;
+  pos_t                       fill_next;
+
+  logic [     FLIT_SLOTS-1:0] window_start;
+  logic [     FLIT_SLOTS-1:0] window_last;
+  logic [                1:0] window_class  [FLIT_SLOTS];
+  logic [PKT_CREDIT_BITS-1:0] window_credits[FLIT_SLOTS];
+  pos_t                       window_fill;
+
+  assign fill_next = count_left >= COUNT_BITS'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count_left);
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      window_start <= '0;
+      window_fill  <= '0;
+    end else begin
+      window_start <= start_next;
+      window_fill  <= fill_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_last <= last_next;
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      window_class[k]   <= class_next[k];
+      window_credits[k] <= credits_next[k];
+    end
+  end
+
+  // ==========================================================================
+  // First four packet starts
+  // ==========================================================================
+  // A prefix tree counts the starts below every slot, saturating at four, in
+  // a thermometer code (bit m set for at least m + 1 starts).
+
+  localparam int unsigned PREFIX_LEVELS = $clog2(FLIT_SLOTS);
+
+  // Saturating sum of two thermometer counts
+  function automatic logic [WINDOW_STARTS-1:0] count_join(input logic [WINDOW_STARTS-1:0] lower,
+                                                          input logic [WINDOW_STARTS-1:0] upper);
+    logic [  WINDOW_STARTS:0] lower_at;
+    logic [  WINDOW_STARTS:0] upper_at;
+    logic [WINDOW_STARTS-1:0] sum;
+    lower_at = {lower, 1'b1};
+    upper_at = {upper, 1'b1};
+    for (int m = 1; m <= WINDOW_STARTS; m++) begin
+      sum[m-1] = 1'b0;
+      for (int a = 0; a <= m; a++) begin
+        sum[m-1] = sum[m-1] | (lower_at[a] && upper_at[m-a]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic [  WINDOW_STARTS-1:0] below        [PREFIX_LEVELS+1] [FLIT_SLOTS];
   logic [  WINDOW_STARTS-1:0] found;
-  pos_t                       found_pos    [WINDOW_STARTS];
-  logic [                1:0] found_class  [WINDOW_STARTS];
-  logic [PKT_CREDIT_BITS-1:0] found_credits[WINDOW_STARTS];
-  logic [  WINDOW_STARTS-1:0] fits;
-  logic [  WINDOW_STARTS-1:0] admit;
-  logic                       blocked;
-  pos_t                       blocked_pos;
+  logic [     FLIT_SLOTS-1:0] found_hit    [  WINDOW_STARTS];
+  pos_t                       found_pos    [  WINDOW_STARTS];
+  logic [                1:0] found_class  [  WINDOW_STARTS];
+  logic [PKT_CREDIT_BITS-1:0] found_credits[  WINDOW_STARTS];
+  logic [  WINDOW_STARTS-1:0] found_ends;
 
   always_comb begin
-    logic [RANK_BITS-1:0] rank;
-    logic                 admit_run;
-    rank = '0;
     for (int j = 0; j < WINDOW_STARTS; j++) begin
-      found[j]         = 1'b0;
+      found_hit[j] = '0;
+    end
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      below[0][k] = k > 0 ? {3'b000, window_start[k-1]} : '0;
+    end
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int k = 0; k < FLIT_SLOTS; k++) begin
+        below[level+1][k] = below[level][k];
+        if (k >= (1 << level)) begin
+          below[level+1][k] = count_join(below[level][k-(1<<level)], below[level][k]);
+        end
+      end
+    end
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      logic [WINDOW_STARTS-1:0] rank;
+      rank = below[PREFIX_LEVELS][k];
+      found_hit[0][k] = window_start[k] && !rank[0];
+      for (int j = 1; j < WINDOW_STARTS; j++) begin
+        found_hit[j][k] = window_start[k] && rank[j-1] && !rank[j];
+      end
+    end
+
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      found[j]         = |found_hit[j];
       found_pos[j]     = '0;
       found_class[j]   = '0;
       found_credits[j] = '0;
-    end
-    for (int k = 0; k < FLIT_SLOTS; k++) begin
-      for (int j = 0; j < WINDOW_STARTS; j++) begin
-        if (window_start[k] && rank == RANK_BITS'(j)) begin
-          found[j]         = 1'b1;
-          found_pos[j]     = pos_t'(k);
-          found_class[j]   = window_data[k][DESC_CLASS_LSB+:2];
-          found_credits[j] = desc_credits(window_data[k][7:0]);
+      found_ends[j]    = 1'b0;
+      for (int k = 0; k < FLIT_SLOTS; k++) begin
+        found_pos[j] = found_pos[j] | (found_hit[j][k] ? pos_t'(k) : '0);
+        found_class[j] = found_class[j] | (found_hit[j][k] ? window_class[k] : '0);
+        found_credits[j] = found_credits[j] | (found_hit[j][k] ? window_credits[k] : '0);
+        if (k > 0) begin
+          found_ends[j] = found_ends[j] | (found_hit[j][k] && window_last[k-1]);
         end
       end
-      rank = rank + RANK_BITS'(window_start[k]);
+    end
+  end
+
+  // ==========================================================================
+  // Credit gate
+  // ==========================================================================
+  // The consume register reaches the credit manager one cycle late, so its
+  // value is taken off avail for one cycle to avoid spending a credit twice.
+  // Partial sums hold the credits of the first n starts per class, so the
+  // compares need no class select ahead of them.
+
+  logic    [ CONSUME_BITS-1:0] consume_reg  [        CLASSES];
+  credit_t                     budget       [        CLASSES];
+  logic    [ CONSUME_BITS-1:0] partial      [WINDOW_STARTS+1] [CLASSES];
+  logic    [WINDOW_STARTS-1:0] fits;
+  logic    [WINDOW_STARTS-1:0] admit;
+  logic    [WINDOW_STARTS-1:0] first_block;
+  logic                        blocked;
+  pos_t                        blocked_pos;
+  logic                        blocked_ends;
+
+  always_comb begin
+    logic admit_run;
+
+    for (int c = 0; c < CLASSES; c++) begin
+      budget[c]     = credit.avail[c] - CREDIT_BITS'(consume_reg[c]);
+      partial[0][c] = '0;
+    end
+    for (int n = 1; n <= WINDOW_STARTS; n++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        partial[n][c] = partial[n-1][c];
+        if (found[n-1] && found_class[n-1] == 2'(c)) begin
+          partial[n][c] = partial[n-1][c] + CONSUME_BITS'(found_credits[n-1]);
+        end
+      end
     end
 
     // Each start needs its own credits plus those of earlier starts of its class
     for (int j = 0; j < WINDOW_STARTS; j++) begin
-      logic    [CONSUME_BITS-1:0] need;
-      credit_t                    avail;
-      need = '0;
-      for (int i = 0; i <= j; i++) begin
-        if (found[i] && found_class[i] == found_class[j]) begin
-          need = need + CONSUME_BITS'(found_credits[i]);
-        end
-      end
-      avail = '0;
+      logic [CLASSES-1:0] class_fits;
       for (int c = 0; c < CLASSES; c++) begin
-        if (found_class[j] == 2'(c)) begin
-          avail = credit.avail[c];
+        class_fits[c] = (CREDIT_BITS + 1)'(partial[j+1][c]) <= (CREDIT_BITS + 1)'(budget[c]);
+      end
+      fits[j] = !found[j];
+      for (int c = 0; c < CLASSES; c++) begin
+        if (found_class[j] == 2'(c) && class_fits[c]) begin
+          fits[j] = 1'b1;
         end
       end
-      fits[j] = !found[j] || (CREDIT_BITS + 1)'(need) <= (CREDIT_BITS + 1)'(avail);
     end
 
-    blocked     = 1'b0;
-    blocked_pos = '0;
+    blocked      = 1'b0;
+    blocked_pos  = '0;
+    blocked_ends = 1'b0;
     for (int j = WINDOW_STARTS - 1; j >= 0; j--) begin
       if (!fits[j]) begin
-        blocked     = 1'b1;
-        blocked_pos = found_pos[j];
+        blocked      = 1'b1;
+        blocked_pos  = found_pos[j];
+        blocked_ends = found_ends[j];
       end
     end
     admit_run = 1'b1;
     for (int j = 0; j < WINDOW_STARTS; j++) begin
-      admit_run = admit_run && fits[j];
-      admit[j]  = found[j] && admit_run;
+      first_block[j] = admit_run && !fits[j];
+      admit_run      = admit_run && fits[j];
+      admit[j]       = found[j] && admit_run;
     end
   end
 
@@ -376,8 +497,11 @@ module jj_tx_packer
   // ==========================================================================
   // A flit closes full, or early with the pad code when its last packet is
   // complete and nothing else can join it: the next start lacks credits, or
-  // the FIFO is drained and the input register holds no slot.
+  // the FIFO holds nothing beyond the window and the input register holds no
+  // slot.
 
+  logic fill_ends;
+  logic fill_close;
   pos_t eligible;
   logic ends_packet;
   logic more_waiting;
@@ -386,43 +510,113 @@ module jj_tx_packer
   logic emit;
 
   always_comb begin
-    eligible    = blocked ? blocked_pos : window_fill;
-    ends_packet = 1'b0;
+    fill_ends = 1'b0;
     for (int k = 0; k < FLIT_SLOTS; k++) begin
-      if (pos_t'(k) + pos_t'(1) == eligible) begin
-        ends_packet = window_last[k];
+      if (pos_t'(k) + pos_t'(1) == window_fill) begin
+        fill_ends = window_last[k];
       end
     end
-    more_waiting = !blocked && in_valid && in_keep[0];
-    close = eligible != '0 && (eligible == pos_t'(FLIT_SLOTS) || (ends_packet && !more_waiting));
+    eligible = blocked ? blocked_pos : window_fill;
+    ends_packet = blocked ? blocked_ends : fill_ends;
+    more_waiting = count > COUNT_BITS'(window_fill) || (in_valid && in_keep[0]);
+
+    // Both cases are decided before the credit compares
+    fill_close = window_fill != '0 &&
+        (window_fill == pos_t'(FLIT_SLOTS) || (fill_ends && !more_waiting));
+    close = blocked ? |(first_block & found_ends) : fill_close;
     out_load = !out_valid || payload.ready;
     emit = close && out_load && !flush;
   end
 
-  always_comb begin
+  // ==========================================================================
+  // Credit consume register
+  // ==========================================================================
+  // Admitted starts form a prefix, so each class takes one partial sum.
+
+  always_ff @(posedge clk) begin
     for (int c = 0; c < CLASSES; c++) begin
-      credit.consume[c] = '0;
-      for (int j = 0; j < WINDOW_STARTS; j++) begin
-        if (emit && admit[j] && found_class[j] == 2'(c)) begin
-          credit.consume[c] = credit.consume[c] + CONSUME_BITS'(found_credits[j]);
+      if (flush || !emit) begin
+        consume_reg[c] <= '0;
+      end else begin
+        consume_reg[c] <= '0;
+        for (int n = 1; n <= WINDOW_STARTS; n++) begin
+          if (admit[n-1]) begin
+            consume_reg[c] <= partial[n][c];
+          end
         end
       end
     end
   end
 
+  // The credit manager clears avail in a flush, so nothing is reported then
   for (genvar c = 0; c < CLASSES; c++) begin : g_credit_port
+    assign credit.consume[c] = flush ? '0 : consume_reg[c];
     assign tx_credits[c*CREDIT_BITS+:CREDIT_BITS] = credit.avail[c];
+  end
+
+  // ==========================================================================
+  // Window tags after the pop
+  // ==========================================================================
+  // The pop amount is kept one-hot from its sources, so the tag select needs
+  // no adder behind the gate.
+
+
+  always_comb begin
+    for (int amount = 0; amount <= FLIT_SLOTS; amount++) begin
+      pop_select[amount] = (amount == 0 && !emit) ||
+          (emit && !blocked && window_fill == pos_t'(amount));
+      if (amount < FLIT_SLOTS) begin
+        for (int j = 0; j < WINDOW_STARTS; j++) begin
+          pop_select[amount] = pop_select[amount] || (emit && first_block[j] && found_hit[j][amount]);
+        end
+      end
+    end
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      start_next[k]   = 1'b0;
+      last_next[k]    = 1'b0;
+      class_next[k]   = '0;
+      credits_next[k] = '0;
+      for (int amount = 0; amount <= FLIT_SLOTS; amount++) begin
+        start_next[k] = start_next[k] || (pop_select[amount] && ahead_start[amount+k]);
+        last_next[k] = last_next[k] || (pop_select[amount] && ahead_last[amount+k]);
+        class_next[k] = class_next[k] | ({2{pop_select[amount]}} & ahead_class[amount+k]);
+        credits_next[k] = credits_next[k] |
+            ({PKT_CREDIT_BITS{pop_select[amount]}} & ahead_credits[amount+k]);
+      end
+    end
   end
 
   // ==========================================================================
   // Slot FIFO
   // ==========================================================================
 
-  logic [PTR_BITS-1:0] pop_count;
-  logic [PTR_BITS-1:0] push_count;
+  logic [COUNT_BITS-1:0] push_count;
 
-  assign pop_count  = emit ? PTR_BITS'(eligible) : '0;
-  assign push_count = beat_write ? PTR_BITS'(write_count) : '0;
+  assign pop_count  = emit ? eligible : '0;
+  assign push_count = beat_write ? COUNT_BITS'(write_count) : '0;
+
+  // Pop candidates
+  // Every possible pop is subtracted ahead of the gate result, and the
+  // results are merged by AND-OR so that synthesis keeps them apart.
+  logic [COUNT_BITS-1:0] count_grow;
+  logic [COUNT_BITS-1:0] count_next;
+
+  always_comb begin
+    logic select_fill;
+    count_grow = count + push_count;
+    select_fill = emit && !blocked;
+    count_next  = {COUNT_BITS{!emit}} & count_grow |
+        {COUNT_BITS{select_fill}} & (count_grow - COUNT_BITS'(window_fill));
+    count_left  = {COUNT_BITS{!emit}} & count |
+        {COUNT_BITS{select_fill}} & (count - COUNT_BITS'(window_fill));
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      logic select_start;
+      select_start = emit && first_block[j];
+      count_next   = count_next |
+          {COUNT_BITS{select_start}} & (count_grow - COUNT_BITS'(found_pos[j]));
+      count_left = count_left | {COUNT_BITS{select_start}} & (count - COUNT_BITS'(found_pos[j]));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -430,9 +624,9 @@ module jj_tx_packer
       tail  <= '0;
       count <= '0;
     end else begin
-      head  <= ptr_add(head, pop_count);
-      tail  <= ptr_add(tail, push_count);
-      count <= count - pop_count + push_count;
+      head  <= ptr_add(head, PTR_BITS'(pop_count));
+      tail  <= ptr_add(tail, PTR_BITS'(push_count));
+      count <= count_next;
     end
   end
 
@@ -455,6 +649,17 @@ module jj_tx_packer
   // Payload output register
   // ==========================================================================
 
+  logic [FLIT_SLOTS-1:0] payload_keep;
+
+  always_comb begin
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      payload_keep[k] = !blocked && pos_t'(k) < window_fill;
+      for (int j = 0; j < WINDOW_STARTS; j++) begin
+        payload_keep[k] = payload_keep[k] || (first_block[j] && pos_t'(k) < found_pos[j]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (flush) begin
       out_valid <= 1'b0;
@@ -468,7 +673,7 @@ module jj_tx_packer
   always_ff @(posedge clk) begin
     if (emit) begin
       for (int k = 0; k < FLIT_SLOTS; k++) begin
-        out_payload[k*SLOT_BITS+:SLOT_BITS] <= pos_t'(k) < eligible ? window_data[k] : '0;
+        out_payload[k*SLOT_BITS+:SLOT_BITS] <= payload_keep[k] ? window_data[k] : '0;
       end
     end
   end

@@ -22,8 +22,9 @@ module jj_tx_packer_chk
     input logic                                       out_ready,
     input payload_t                                   out_payload,
     input logic                                       fatal,
-    input logic     [           5:0]                  count,
+    input logic     [           6:0]                  count,
     input logic     [FLIT_SLOTS-1:0]                  window_start,
+    input logic     [           4:0]                  window_fill,
     input logic                                       emit,
     input logic     [           4:0]                  eligible,
     input logic                                       ends_packet
@@ -66,13 +67,16 @@ module jj_tx_packer_chk
 
   // Slot FIFO
   fifo_bound :
-  assert property (disable iff (rst) count <= 6'd48);
+  assert property (disable iff (rst) count <= 7'd64);
 
   window_starts_bound :
   assert property (disable iff (rst) $countones(window_start) <= 4);
 
+  window_within_fifo :
+  assert property (disable iff (rst) 7'(window_fill) <= count && window_fill <= 5'd15);
+
   pop_within_fill :
-  assert property (disable iff (rst) emit |-> 6'(eligible) <= count && eligible != '0);
+  assert property (disable iff (rst) emit |-> 7'(eligible) <= count && eligible != '0);
 
   // A flit closes early only after a complete packet
   early_close_complete :
@@ -106,6 +110,7 @@ bind jj_tx_packer jj_tx_packer_chk #(
     .fatal       (fatal),
     .count       (count),
     .window_start(window_start),
+    .window_fill (window_fill),
     .emit        (emit),
     .eligible    (eligible),
     .ends_packet (ends_packet)

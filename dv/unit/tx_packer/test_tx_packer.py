@@ -141,15 +141,15 @@ class PackerBench:
         valid = int(dut.payload_valid.value)
         consume = self.consume()
 
-        # A new flit in the output register carries the credits taken the cycle before
+        # A new flit in the output register carries the credits taken in the same cycle
         if self.flushed:
             assert not any(consume), "credits taken while the packer is flushed"
         if self.prev_consume is not None:
             loaded = valid and (not self.prev_valid or self.prev_ready)
             if loaded:
-                self.load_consumes.append(self.prev_consume)
+                self.load_consumes.append(consume)
             else:
-                assert not any(self.prev_consume), f"credits {self.prev_consume} taken without a flit"
+                assert not any(consume), f"credits {consume} taken without a flit"
 
         # TX stream handshake
         tready = int(dut.tx_tready.value)
@@ -346,8 +346,8 @@ async def light_load_latency(dut):
         accepted = bench.cycle
         while not bench.prev_valid:
             await bench.step()
-            assert bench.cycle - accepted <= 5, "packet did not leave"
-        assert bench.cycle - accepted == 3, f"payload valid {bench.cycle - accepted} cycles after the beat"
+            assert bench.cycle - accepted <= 6, "packet did not leave"
+        assert bench.cycle - accepted == 4, f"payload valid {bench.cycle - accepted} cycles after the beat"
         for _ in range(3):
             await bench.step()
     assert len(bench.received) == 3
