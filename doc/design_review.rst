@@ -70,8 +70,8 @@ R10  A 64-entry receiver facing a 256-entry          Low       Training words ca
                                                                                                              64 against 256).
 S1   Class 0 has 64 credits granted. One beat holds  High      A flit also closes, with the pad code, when   Packer unit tests
      a complete 64-byte packet A and the start of a            its last packet is complete and the next      blocked_packet_releases_flit and
-     4 KiB packet B, which lacks credits. The flit             packet lacks credits.                         starved_class. Top-level test with a starved
-     holding A may not close while B's slots wait,                                                           class not built yet.
+     4 KiB packet B, which lacks credits. The flit             packet lacks credits.                         starved_class. Top-level test starved_class.
+     holding A may not close while B's slots wait,
      so A never leaves, its credit never returns
      and the link hangs.
 S2   A burst destroys five flits, the receiver       High      A go-back timer runs while any sequence       RX checker unit tests go_back_resend_lost,
