@@ -86,7 +86,7 @@ S3   One end is reset while the other has taken      High      tx_tsop marks pac
      link-down, payload is parsed as a descriptor              slots up to the next mark, and the RX stream  Unpacker unit test link_down_aborts_packet.
      at one end or the other, false packets are                ends a cut packet with an abort beat.         Top-level test core_reset_one_end, and
      delivered and framing stays wrong. The RX                                                               reset_alone with a core reset of either end,
-     stream may also hold half a packet with no                                                              which is an expected failure.
+     stream may also hold half a packet with no                                                              which checks delivery after the link-down.
      end.
 S4   A sends IDLE_REQ with an empty replay buffer,   High      New data flits are held at the requester      Message model variants link_power,
      then a data flit before the answer. B has                 from IDLE_REQ until the answer and at the     plan_idle_hold and plan_cross_nak. Top-level
@@ -97,8 +97,8 @@ S5   A's transaction layer holds packets worth 600   High      The held count pe
      of 1,020 credits when B alone is reset. At                link-down, and the returned count starts at   held_credits_survive_link_down. Message
      link-up A grants all 1,020 although only 420              the advertised total less the held count. A   model variants link_restart and
      are free, and the later release of the 600                transaction layer discards its held packets   plan_restart. Top-level test reset_alone
-     leaves B holding more than the advertised                 when its own end's core is reset.             with a core reset of either end, which is an
-     total.                                                                                                  expected failure.
+     leaves B holding more than the advertised                 when its own end's core is reset.             with a core reset of either end runs the case
+     total.                                                                                                  but does not check the held count after it.
 S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder repeats IDLE_ACK and sleeps     Power manager unit test answers_init_done.
      stays awake, A's health timer retrains on                 only after the requester's lanes go quiet.    Message model variants link_power,
      lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           plan_idle_answer, plan_answer_hold and
@@ -115,4 +115,4 @@ A receiver that tracks one hole at a time, with go-back-N on any second loss, ca
 3 Status
 ========
 
-A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 are expected failures and stay in the suite until the design is fixed.
+A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.

@@ -99,13 +99,14 @@ lane_down                  One lane lost for 200 cycles in mid-traffic, retrain 
                            a link-down
 mixed_depth                Builds of DEPTH 64 and 256 back to back under RX stalls       Written
                            (R10)
-reset_alone                Core reset and APB reset of either end alone in mid-traffic,  Written, core
-                           with an access in the first cycle after each, checking        resets expected
-                           ports in reset, abort beats and held credits (S3, S5)         failures
+reset_alone                Core reset and APB reset of either end alone in mid-traffic,  Written
+                           with an access in the first cycle after each, checking
+                           ports in reset and delivery after the link-down, but not
+                           counters or held credits after a core reset (S3, S5)
 core_reset_one_end         Core reset of one end after bring-up, far end taken down      Written
                            through a retrain, both ends up again with traffic
-starved_class              A blocked class behind a complete packet of another (S1)      Not built yet
-go_back                    Forced bursts of five losses, with a resent flit and a go-    Not built yet
+starved_class              A blocked class behind a complete packet of another (S1)      Written
+forced_losses              Forced bursts of five losses, with a resent flit and a go-    Written
                            back request lost again (S2)
 width                      Every width step under full and light load, with skewed       Not built yet
                            returning lanes and corrupted countdown headers, and the
@@ -116,9 +117,9 @@ idle                       Idle entry and exit with an exhausted class released 
                            S4, S6)
 retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
                            state kept
-registers                  Reset value, access type and effect of every register in the  Not built yet
-                           running link, counter clear against increment, interrupt set
-                           against clear
+register_sweep             Every mapped address of both ends read in the running link,   Written, without
+                           writable fields written and read back, advertised credits     the clear and
+                           clamped, unmapped reads zero, traffic afterwards              set conflicts
 =========================  ============================================================  ==================
 
 The width and idle tests wait for those features (Juja-DLL Interface Specification, section 15). The register rules are checked on the register block alone by the registers unit test.

@@ -2,6 +2,7 @@
 # link_tests.py : Top-level cocotb tests of two linked ends
 # ============================================================================
 
+import csv
 import json
 import os
 from pathlib import Path
@@ -508,4 +509,56 @@ async def lane_down(dut):
     assert receiver["LINK_DOWNS"] == 0 and sender["LINK_DOWNS"] == 0, "link-down on a lane drop"
     for name in "ab":
         assert env.boards[name].lost == 0
+    env.finish()
+
+
+# ============================================================================
+# Every register through the top level
+# ============================================================================
+
+TABLE = Path(__file__).resolve().parents[2] / "doc" / "registers.csv"
+SWEEP_SAFE = ("INT_ENABLE", "IDLE_TIME", "GOBACK_TIMEOUT", "CRC_WINDOW", "WIDTH_THRESH")
+CREDITS_MAX = 1020
+
+
+def register_table():
+    registers = {}
+    with open(TABLE, newline="") as table:
+        for row in csv.DictReader(table):
+            entry = registers.setdefault(row["register"], {"address": int(row["address"], 16),
+                                                           "access": row["access"], "mask": 0})
+            msb, lsb = int(row["msb"]), int(row["lsb"])
+            entry["mask"] |= ((1 << (msb - lsb + 1)) - 1) << lsb
+    return registers
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def register_sweep(dut):
+    """Every mapped address of both ends over APB with the link up, then traffic."""
+    env = LinkEnv(dut)
+    await link_up(env)
+    registers = register_table()
+    for name, end in env.ends.items():
+        for register, entry in registers.items():
+            data = int.from_bytes(await end.apb.read(entry["address"]), "little")
+            assert data & ~entry["mask"] == 0, f"end {name}: {register} {data:#x} outside its fields"
+            if register.startswith("CREDIT_ADV") and int(register[-1]) < env.classes:
+                for written, expected in ((0x3FF, CREDITS_MAX), (0x100, 0x100)):
+                    await end.apb.write(entry["address"], written)
+                    readback = int.from_bytes(await end.apb.read(entry["address"]), "little")
+                    assert readback == expected, f"end {name}: {register} {readback:#x} after {written:#x}"
+                await end.apb.write(entry["address"], data)
+            elif register in SWEEP_SAFE:
+                pattern = 0x5A5A5A5A & entry["mask"]
+                await end.apb.write(entry["address"], pattern)
+                readback = int.from_bytes(await end.apb.read(entry["address"]), "little")
+                assert readback == pattern, f"end {name}: {register} {readback:#x} after {pattern:#x}"
+                await end.apb.write(entry["address"], data)
+        assert int.from_bytes(await end.apb.read(0xFFC), "little") == 0, f"end {name}: unmapped address reads nonzero"
+        assert await end.read("LINK_STATUS") & 7 == STATE_ACTIVE, f"end {name}: link left ACTIVE"
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await env.drain()
+    await env.settle()
+    await env.check_credits_quiescent()
     env.finish()

@@ -23,6 +23,10 @@ def test_bringup():
     run("bringup")
 
 
+def test_register_sweep():
+    run("register_sweep")
+
+
 @pytest.mark.parametrize("width", [16, 8, 4, 2])
 def test_traffic(width):
     run("traffic", JJ_WIDTH=width, JJ_PACKETS=150 if width >= 8 else 60)
