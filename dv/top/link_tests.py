@@ -2,7 +2,6 @@
 # link_tests.py : Top-level cocotb tests of two linked ends
 # ============================================================================
 
-import csv
 import json
 import os
 from pathlib import Path
@@ -12,6 +11,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
 from jj_link_model import PACKET_SLOTS_MAX
+from jj_regmap import read_table
 from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, LinkEnv
 
 DEPTH_CODES = {64: 0, 128: 1, 256: 2}
@@ -516,20 +516,8 @@ async def lane_down(dut):
 # Every register through the top level
 # ============================================================================
 
-TABLE = Path(__file__).resolve().parents[2] / "doc" / "registers.csv"
 SWEEP_SAFE = ("INT_ENABLE", "IDLE_TIME", "GOBACK_TIMEOUT", "CRC_WINDOW", "WIDTH_THRESH")
 CREDITS_MAX = 1020
-
-
-def register_table():
-    registers = {}
-    with open(TABLE, newline="") as table:
-        for row in csv.DictReader(table):
-            entry = registers.setdefault(row["register"], {"address": int(row["address"], 16),
-                                                           "access": row["access"], "mask": 0})
-            msb, lsb = int(row["msb"]), int(row["lsb"])
-            entry["mask"] |= ((1 << (msb - lsb + 1)) - 1) << lsb
-    return registers
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
@@ -537,7 +525,7 @@ async def register_sweep(dut):
     """Every mapped address of both ends over APB with the link up, then traffic."""
     env = LinkEnv(dut)
     await link_up(env)
-    registers = register_table()
+    registers = read_table()
     for name, end in env.ends.items():
         for register, entry in registers.items():
             data = int.from_bytes(await end.apb.read(entry["address"]), "little")

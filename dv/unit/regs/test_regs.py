@@ -2,7 +2,6 @@
 # test_regs.py : APB crossing and register file tests
 # ============================================================================
 
-import csv
 import random
 import subprocess
 import sys
@@ -13,6 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+from jj_regmap import read_table
 from runner import ROOT, run
 
 SOURCES = [
@@ -23,7 +23,6 @@ SOURCES = [
     "rtl/ctrl/jj_regs_chk.sv",
     "dv/unit/regs/tb_jj_regs.sv",
 ]
-TABLE = ROOT / "doc" / "registers.csv"
 CORE_PERIOD_NS = 2
 APB_PERIOD_NS = 7
 CREDITS_MAX = 1020
@@ -33,25 +32,8 @@ TIMEOUT_CYCLES = 200
 
 
 # ============================================================================
-# Register table
+# Register model
 # ============================================================================
-
-
-def read_table():
-    """Registers of the table by name: address, access, reset and writable mask."""
-    registers = {}
-    with open(TABLE, newline="") as table:
-        for row in csv.DictReader(table):
-            register = registers.setdefault(row["register"], {
-                "name": row["register"],
-                "address": int(row["address"], 16),
-                "access": row["access"],
-                "reset": row["reset"],
-                "mask": 0,
-            })
-            msb, lsb = int(row["msb"]), int(row["lsb"])
-            register["mask"] |= ((1 << (msb - lsb + 1)) - 1) << lsb
-    return registers
 
 
 class RegisterModel:
