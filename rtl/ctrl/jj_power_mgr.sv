@@ -53,6 +53,8 @@ module jj_power_mgr
     output logic        sched_hold,
     output logic        credit_burst,
     output depth_code_e peer_depth,
+    output logic        hold_new,
+    output logic        datapath_sleep,
 
     // Status
     output logic [     STATE_BITS-1:0] link_state,
@@ -476,6 +478,17 @@ module jj_power_mgr
   assign lane.tx_flits = flits_request;
   assign lane.rx_width = width_clamp(peer_width);
 
+  // Width changes are not started yet
+  assign lane.tx_width_next = tx_width;
+  assign lane.tx_switch_arm = 1'b0;
+  assign lane.rx_width_next = width_clamp(peer_width);
+  assign lane.rx_switch_arm = 1'b0;
+
+  logic unused_switch;
+  assign unused_switch = ^{
+    lane.tx_switch, lane.tx_switch_seq, lane.rx_switch, lane.rx_switch_seq_valid, lane.rx_switch_seq
+  };
+
   assign tx_lanes_next = (state == STATE_DISABLED || state == STATE_SLEEP) ? '0 : tx_mask;
 
   always_comb begin
@@ -515,6 +528,10 @@ module jj_power_mgr
       state == STATE_SLEEP || state == STATE_WAKE ||
       (state == STATE_RETRAIN && !retrain_from_init);
   assign peer_depth = peer_depth_q;
+
+  // Idle is not started yet, so nothing is held or asleep
+  assign hold_new = 1'b0;
+  assign datapath_sleep = 1'b0;
   assign link_state = state;
   assign tx_width_status = link_down ? '0 : tx_width;
   assign rx_width_status = rx_known ? peer_width : '0;

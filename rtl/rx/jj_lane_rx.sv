@@ -229,7 +229,15 @@ module jj_lane_rx
     end
   end
 
+  // Width switch not started yet
+  assign ctl.rx_switch           = 1'b0;
+  assign ctl.rx_switch_seq_valid = 1'b0;
+  assign ctl.rx_switch_seq       = '0;
+
+  logic unused_switch;
+  assign unused_switch = ^{ctl.rx_width_next, ctl.rx_switch_arm};
+
   assign rx.valid = flit_valid;
-  assign rx.flit  = flit;
+  assign rx.flit = flit;
 
 endmodule

@@ -29,7 +29,10 @@ module jj_rx_check
     output logic       window_error,
 
     // H, one above the highest new sequence received
-    output seq_t high_seq
+    output seq_t high_seq,
+
+    // A sequence below H is missing or a retry request is pending
+    output logic busy
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
@@ -346,6 +349,8 @@ module jj_rx_check
   end
 
   assign high_seq = high;
+  assign busy     = missing != '0 || request.req_valid || go_back_pending ||
+      |(hole_valid & hole_pending);
 
   // Released flits leave the map one cycle after the release. A flit set in
   // the same cycle wins, because its slot was freed by that release.

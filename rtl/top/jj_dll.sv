@@ -155,6 +155,9 @@ module jj_dll
 
   logic                                               tx_desc_error;
   logic                                               tx_frame_error;
+  logic                                               packer_busy;
+  logic                                               tx_hold_new;
+  logic                                               datapath_sleep;
   logic        [                2:0]                  tx_crc_stage_en;
   logic                                               tx_rs_en;
   logic        [   REPLAY_BANKS-1:0]                  replay_bank_en;
@@ -186,7 +189,8 @@ module jj_dll
       .credit     (credit.gate),
       .payload    (tx_payload.src),
       .desc_error (tx_desc_error),
-      .frame_error(tx_frame_error)
+      .frame_error(tx_frame_error),
+      .slots_held (packer_busy)
   );
 
   jj_flit_builder u_flit_builder (
@@ -208,6 +212,7 @@ module jj_dll
       .link_down     (link_down),
       .retrain       (retrain_done),
       .peer_depth    (peer_depth),
+      .hold_new      (tx_hold_new),
       .peer          (peer.dst),
       .replay        (replay.buffer),
       .bank_en       (replay_bank_en),
@@ -312,6 +317,7 @@ module jj_dll
   logic [ROB_BANKS-1:0] rob_bank_en;
   logic [ROB_BANKS-1:0] rob_bank_sleep;
   logic                 rx_desc_error;
+  logic                 rx_busy;
 
   assign rx_lane_up = phy_rx_lane_up & phy_rx_lane_en;
 
@@ -357,7 +363,8 @@ module jj_dll
       .duplicate      (duplicate),
       .go_back        (rx_go_back),
       .window_error   (window_error),
-      .high_seq       (rx_high)
+      .high_seq       (rx_high),
+      .busy           (rx_busy)
   );
 
   jj_reorder_buf #(
@@ -428,6 +435,8 @@ module jj_dll
       .sched_hold         (sched_hold),
       .credit_burst       (credit_burst),
       .peer_depth         (peer_depth),
+      .hold_new           (tx_hold_new),
+      .datapath_sleep     (datapath_sleep),
       .link_state         (link_state),
       .tx_width_status    (tx_width_status),
       .rx_width_status    (rx_width_status),
@@ -592,6 +601,9 @@ module jj_dll
     rx_flit_drop,
     replay_bank_sleep,
     rob_bank_sleep,
+    packer_busy,
+    rx_busy,
+    datapath_sleep,
     peer.hdr.seq
   };
 

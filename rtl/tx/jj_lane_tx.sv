@@ -250,6 +250,13 @@ module jj_lane_tx
     assign unused_train = ^ctl.tx_train[MAX_LANES-1:LANES];
   end
 
+  // Width switch not started yet
+  assign ctl.tx_switch     = 1'b0;
+  assign ctl.tx_switch_seq = '0;
+
+  logic unused_switch;
+  assign unused_switch = ^{ctl.tx_width_next, ctl.tx_switch_arm};
+
   // ==========================================================================
   // Output register and events
   // ==========================================================================

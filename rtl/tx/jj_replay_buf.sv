@@ -16,6 +16,7 @@ module jj_replay_buf
     input logic        link_down,
     input logic        retrain,
     input depth_code_e peer_depth,
+    input logic        hold_new,
 
     // Peer headers and flit builder
     jj_peer_if.dst      peer,
@@ -39,8 +40,9 @@ module jj_replay_buf
 
   logic     [    BANKS-1:0]               bank_we;
   logic     [    BANKS-1:0][ROW_BITS-1:0] bank_addr;
-  payload_t                               bank_rdata[BANKS];
+  payload_t                               bank_rdata  [BANKS];
   logic     [BANK_BITS-1:0]               rep_bank;
+  logic                                   ctrl_new_ok;
 
   // ==========================================================================
   // Control
@@ -57,7 +59,7 @@ module jj_replay_buf
       .peer_valid    (peer.valid),
       .peer_ack      (peer.hdr.ack),
       .peer_msg      (peer.hdr.msg),
-      .new_ok        (replay.new_ok),
+      .new_ok        (ctrl_new_ok),
       .new_seq       (replay.new_seq),
       .new_take      (replay.new_take),
       .rep_valid     (replay.rep_valid),
@@ -75,6 +77,9 @@ module jj_replay_buf
       .go_back_event (go_back_event),
       .protocol_event(protocol_event)
   );
+
+  // New flits wait while the power manager holds them for idle
+  assign replay.new_ok = ctrl_new_ok && !hold_new;
 
   // ==========================================================================
   // Banks

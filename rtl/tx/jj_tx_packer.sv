@@ -28,7 +28,10 @@ module jj_tx_packer
 
     // Fatal transaction-layer errors, held until link-down or reset
     output logic desc_error,
-    output logic frame_error
+    output logic frame_error,
+
+    // Some slot taken from the TX stream is not yet handed on
+    output logic slots_held
 );
 
   // ==========================================================================
@@ -88,6 +91,7 @@ module jj_tx_packer
   assign fatal           = desc_error || frame_error;
   assign payload.valid   = out_valid;
   assign payload.payload = out_payload;
+  assign slots_held      = in_valid || count != '0 || out_valid;
 
   // ==========================================================================
   // Stream input register

@@ -58,30 +58,34 @@ module jj_lane_rx_tb
   jj_lane_ctl_if ctl ();
   jj_rx_flit_if rx ();
 
-  assign enc.valid    = enc_valid;
-  assign enc.flit     = enc_flit;
-  assign enc.replay   = enc_replay;
-  assign enc_pop      = enc.pop;
+  assign enc.valid         = enc_valid;
+  assign enc.flit          = enc_flit;
+  assign enc.replay        = enc_replay;
+  assign enc_pop           = enc.pop;
 
-  assign stamp.ack    = stamp_ack;
-  assign stamp.msg    = stamp_msg;
-  assign stamp_take   = stamp.take;
-  assign stamp_data   = stamp.data;
+  assign stamp.ack         = stamp_ack;
+  assign stamp.msg         = stamp_msg;
+  assign stamp_take        = stamp.take;
+  assign stamp_data        = stamp.data;
 
-  assign ctl.tx_width = width_e'(tx_width);
-  assign ctl.tx_train = tx_train;
-  assign ctl.tx_live  = tx_live;
-  assign ctl.tx_depth = depth_code_e'(tx_depth);
-  assign ctl.tx_flits = tx_flits;
-  assign ctl.rx_width = width_e'(rx_width);
+  assign ctl.tx_width      = width_e'(tx_width);
+  assign ctl.tx_train      = tx_train;
+  assign ctl.tx_live       = tx_live;
+  assign ctl.tx_depth      = depth_code_e'(tx_depth);
+  assign ctl.tx_flits      = tx_flits;
+  assign ctl.rx_width      = width_e'(rx_width);
+  assign ctl.rx_width_next = width_e'(rx_width);
+  assign ctl.rx_switch_arm = 1'b0;
+  assign ctl.tx_width_next = width_e'(tx_width);
+  assign ctl.tx_switch_arm = 1'b0;
 
-  assign rx_valid     = rx.valid;
-  assign rx_flit      = rx.flit;
-  assign rx_aligned   = ctl.rx_aligned;
-  assign rx_ts_valid  = ctl.rx_ts_valid;
-  assign rx_ts_width  = ctl.rx_ts_width;
-  assign rx_ts_depth  = ctl.rx_ts_depth;
-  assign rx_ts_live   = ctl.rx_ts_live;
+  assign rx_valid          = rx.valid;
+  assign rx_flit           = rx.flit;
+  assign rx_aligned        = ctl.rx_aligned;
+  assign rx_ts_valid       = ctl.rx_ts_valid;
+  assign rx_ts_width       = ctl.rx_ts_width;
+  assign rx_ts_depth       = ctl.rx_ts_depth;
+  assign rx_ts_live        = ctl.rx_ts_live;
 
   jj_lane_tx #(
       .LANES(LANES)

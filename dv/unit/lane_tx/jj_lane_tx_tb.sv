@@ -39,21 +39,23 @@ module jj_lane_tx_tb
   jj_stamp_if stamp ();
   jj_lane_ctl_if ctl ();
 
-  assign enc.valid    = enc_valid;
-  assign enc.flit     = enc_flit;
-  assign enc.replay   = enc_replay;
-  assign enc_pop      = enc.pop;
+  assign enc.valid         = enc_valid;
+  assign enc.flit          = enc_flit;
+  assign enc.replay        = enc_replay;
+  assign enc_pop           = enc.pop;
 
-  assign stamp.ack    = stamp_ack;
-  assign stamp.msg    = stamp_msg;
-  assign stamp_take   = stamp.take;
-  assign stamp_data   = stamp.data;
+  assign stamp.ack         = stamp_ack;
+  assign stamp.msg         = stamp_msg;
+  assign stamp_take        = stamp.take;
+  assign stamp_data        = stamp.data;
 
-  assign ctl.tx_width = width_e'(tx_width);
-  assign ctl.tx_train = tx_train;
-  assign ctl.tx_live  = tx_live;
-  assign ctl.tx_depth = depth_code_e'(tx_depth);
-  assign ctl.tx_flits = tx_flits;
+  assign ctl.tx_width      = width_e'(tx_width);
+  assign ctl.tx_train      = tx_train;
+  assign ctl.tx_live       = tx_live;
+  assign ctl.tx_depth      = depth_code_e'(tx_depth);
+  assign ctl.tx_flits      = tx_flits;
+  assign ctl.tx_width_next = width_e'(tx_width);
+  assign ctl.tx_switch_arm = 1'b0;
 
   jj_lane_tx #(
       .LANES(LANES)

@@ -56,6 +56,7 @@ module tb_jj_replay_buf
       .link_down     (link_down),
       .retrain       (retrain),
       .peer_depth    (depth_code_e'(peer_depth)),
+      .hold_new      (1'b0),
       .peer          (peer),
       .replay        (replay),
       .bank_en       (bank_en),

@@ -48,6 +48,7 @@ module jj_rx_check_tb
     output logic             go_back,
     output logic             window_error,
     output seq_t             high_seq,
+    output logic             busy,
     output logic             overflow,
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep
@@ -98,7 +99,8 @@ module jj_rx_check_tb
       .duplicate      (duplicate),
       .go_back        (go_back),
       .window_error   (window_error),
-      .high_seq       (high_seq)
+      .high_seq       (high_seq),
+      .busy           (busy)
   );
 
   jj_reorder_buf #(

@@ -23,7 +23,8 @@ module tb_jj_tx_packer
     input  logic                           payload_ready,
     output logic [       PAYLOAD_BITS-1:0] payload_data,
     output logic                           desc_error,
-    output logic                           frame_error
+    output logic                           frame_error,
+    output logic                           slots_held
 );
 
   jj_credit_if #(.CLASSES(CLASSES)) credit ();
@@ -51,7 +52,8 @@ module tb_jj_tx_packer
       .credit     (credit.gate),
       .payload    (payload_bus.src),
       .desc_error (desc_error),
-      .frame_error(frame_error)
+      .frame_error(frame_error),
+      .slots_held (slots_held)
   );
 
 endmodule
