@@ -169,6 +169,9 @@ module jj_dll
   logic                                               flit_sent;
   logic                                               replay_sent;
   logic                                               null_sent;
+  /* verilator lint_off UNUSEDSIGNAL */  // Idle entry in the power manager is not built yet
+  logic                                               packer_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jj_tx_packer #(
       .CLASSES(CLASSES)
@@ -185,6 +188,7 @@ module jj_dll
       .tx_credits (tx_credits),
       .credit     (credit.gate),
       .payload    (tx_payload.src),
+      .slots_held (packer_busy),
       .desc_error (tx_desc_error),
       .frame_error(tx_frame_error)
   );

@@ -22,12 +22,17 @@ module jj_tx_packer_chk
     input logic                                       out_ready,
     input payload_t                                   out_payload,
     input logic                                       fatal,
+    input logic                                       beat_held,
+    input logic                                       slots_held,
+    input logic                                       write,
+    input logic     [           4:0]                  write_count,
+    input logic                                       room,
     input logic     [           6:0]                  count,
-    input logic     [FLIT_SLOTS-1:0]                  window_start,
-    input logic     [           4:0]                  window_fill,
+    input logic     [           4:0]                  queue_count,
+    input logic                                       boundary,
     input logic                                       emit,
-    input logic     [           4:0]                  eligible,
-    input logic                                       ends_packet
+    input logic     [           3:0]                  pop_count,
+    input logic                                       blocked
 );
 
   default clocking @(posedge clk);
@@ -65,22 +70,43 @@ module jj_tx_packer_chk
   payload_known :
   assert property (disable iff (rst) out_valid |-> !$isunknown(out_payload[DESC_BITS-1:0]));
 
+  emit_with_room :
+  assert property (disable iff (rst || link_down) emit |-> !out_valid || out_ready);
+
   // Slot FIFO
   fifo_bound :
   assert property (disable iff (rst) count <= 7'd64);
 
-  window_starts_bound :
-  assert property (disable iff (rst) $countones(window_start) <= 4);
+  write_within_room :
+  assert property (disable iff (rst) write |-> room && write_count <= 5'd16);
 
-  window_within_fifo :
-  assert property (disable iff (rst) 7'(window_fill) <= count && window_fill <= 5'd15);
+  count_update :
+  assert property (disable iff (rst || link_down) 1'b1 |=> count == $past(
+      count + (write ? 7'(write_count) : 7'd0) - 7'(pop_count)
+  ));
 
-  pop_within_fill :
-  assert property (disable iff (rst) emit |-> 7'(eligible) <= count && eligible != '0);
+  pop_within_fifo :
+  assert property (disable iff (rst) 7'(pop_count) <= count);
+
+  pop_only_at_emit :
+  assert property (disable iff (rst) (pop_count != '0) == emit);
+
+  // Start queue, at most one start in every four FIFO slots
+  queue_bound :
+  assert property (disable iff (rst) 7'(queue_count) * 7'd4 <= count + 7'd3);
 
   // A flit closes early only after a complete packet
   early_close_complete :
-  assert property (disable iff (rst) emit && eligible != 5'd15 |-> ends_packet);
+  assert property (disable iff (rst) emit && pop_count != 4'd15 |-> blocked || (7'(
+      pop_count
+  ) == count && boundary));
+
+  // Held slots
+  held_covers_fifo :
+  assert property (disable iff (rst) (count != '0 || out_valid || beat_held) |-> slots_held);
+
+  held_only_with_slots :
+  assert property (disable iff (rst) slots_held |-> count != '0 || out_valid || beat_held);
 
   // Credits never go negative
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
@@ -93,25 +119,30 @@ endmodule
 bind jj_tx_packer jj_tx_packer_chk #(
     .CLASSES(CLASSES)
 ) u_jj_tx_packer_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .link_active (link_active),
-    .link_down   (link_down),
-    .tx_tkeep    (tx_tkeep),
-    .tx_tsop     (tx_tsop),
-    .tx_tdata    (tx_tdata),
-    .tx_tvalid   (tx_tvalid),
-    .tx_tready   (tx_tready),
-    .avail       (credit.avail),
-    .consume     (credit.consume),
-    .out_valid   (out_valid),
-    .out_ready   (payload.ready),
-    .out_payload (out_payload),
-    .fatal       (fatal),
-    .count       (count),
-    .window_start(window_start),
-    .window_fill (window_fill),
-    .emit        (emit),
-    .eligible    (eligible),
-    .ends_packet (ends_packet)
+    .clk        (clk),
+    .rst        (rst),
+    .link_active(link_active),
+    .link_down  (link_down),
+    .tx_tkeep   (tx_tkeep),
+    .tx_tsop    (tx_tsop),
+    .tx_tdata   (tx_tdata),
+    .tx_tvalid  (tx_tvalid),
+    .tx_tready  (tx_tready),
+    .avail      (credit.avail),
+    .consume    (credit.consume),
+    .out_valid  (out_valid),
+    .out_ready  (payload.ready),
+    .out_payload(out_payload),
+    .fatal      (desc_error || frame_error),
+    .beat_held  (beat_held),
+    .slots_held (slots_held),
+    .write      (write),
+    .write_count(write_count),
+    .room       (room),
+    .count      (count),
+    .queue_count(queue_count),
+    .boundary   (boundary),
+    .emit       (emit),
+    .pop_count  (pop_count),
+    .blocked    (blocked)
 );

@@ -17,6 +17,7 @@ module jj_tx_packer_flat
     input  logic                           tx_tvalid,
     output logic                           tx_tready,
     output logic [CLASSES*CREDIT_BITS-1:0] tx_credits,
+    output logic                           slots_held,
     output logic                           desc_error,
     output logic                           frame_error,
 
@@ -54,6 +55,7 @@ module jj_tx_packer_flat
       .tx_credits(tx_credits),
       .credit(credit.gate),
       .payload(payload.src),
+      .slots_held(slots_held),
       .desc_error(desc_error),
       .frame_error(frame_error)
   );

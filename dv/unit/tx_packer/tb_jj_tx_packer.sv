@@ -22,6 +22,7 @@ module tb_jj_tx_packer
     output logic                           payload_valid,
     input  logic                           payload_ready,
     output logic [       PAYLOAD_BITS-1:0] payload_data,
+    output logic                           slots_held,
     output logic                           desc_error,
     output logic                           frame_error
 );
@@ -50,6 +51,7 @@ module tb_jj_tx_packer
       .tx_credits (tx_credits),
       .credit     (credit.gate),
       .payload    (payload_bus.src),
+      .slots_held (slots_held),
       .desc_error (desc_error),
       .frame_error(frame_error)
   );

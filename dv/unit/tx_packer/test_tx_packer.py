@@ -27,6 +27,9 @@ SOURCES = [
     "rtl/common/jj_pkg.sv",
     "rtl/common/jj_credit_if.sv",
     "rtl/common/jj_payload_if.sv",
+    "rtl/tx/jj_tx_slot_fifo.sv",
+    "rtl/tx/jj_tx_packer_parse.sv",
+    "rtl/tx/jj_tx_packer_gate.sv",
     "rtl/tx/jj_tx_packer.sv",
     "rtl/tx/jj_tx_packer_chk.sv",
     "dv/unit/tx_packer/tb_jj_tx_packer.sv",
@@ -232,7 +235,7 @@ class PackerBench:
         raise AssertionError(
             f"traffic did not drain in {limit} cycles: {len(self.received)} of {len(self.packets)}, "
             f"avail {self.avail} returned {self.returned} returns {list(self.returns)[:3]} adv {self.adv}, {len(self.stream)} slots unsent, FIFO {int(packer.count.value)} slots, "
-            f"input {int(packer.in_valid.value)}, output {int(packer.out_valid.value)}")
+            f"input {int(packer.beat_held.value)}, output {int(packer.out_valid.value)}")
 
     async def disrupt(self, kind, cycles):
         """Reset or link-down in mid-traffic, the transaction layer keeps going."""

@@ -1,0 +1,262 @@
+// ============================================================================
+// jj_tx_packer_gate.sv : TX packet start queue, credit gate and close rule
+// ============================================================================
+
+module jj_tx_packer_gate
+  import jj_pkg::*;
+#(
+    parameter  int unsigned CLASSES       = 4,
+    parameter  int unsigned FIFO_SLOTS    = 64,
+    localparam int unsigned PARSE_STARTS  = BEAT_SLOTS / PKT_SLOTS_MIN,
+    localparam int unsigned WINDOW_STARTS = (FLIT_SLOTS + PKT_SLOTS_MIN - 1) / PKT_SLOTS_MIN,
+    localparam int unsigned PTR_BITS      = $clog2(FIFO_SLOTS),
+    localparam int unsigned QUEUE_DEPTH   = FIFO_SLOTS / PKT_SLOTS_MIN
+) (
+    input logic clk,
+    input logic rst,
+
+    // Packet starts of the slots written to the FIFO
+    input logic                                            write,
+    input logic [    PTR_BITS-1:0]                         tail,
+    input logic [PARSE_STARTS-1:0]                         start_valid,
+    input logic [PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
+    input logic [PARSE_STARTS-1:0][                   1:0] start_class,
+    input logic [PARSE_STARTS-1:0][                   6:0] start_credits,
+
+    // Slot FIFO and parser state
+    input logic [            PTR_BITS-1:0] head,
+    input logic [$clog2(FIFO_SLOTS+1)-1:0] count,
+    input logic                            boundary,
+    input logic                            beat_waiting,
+
+    // Credits
+    input  logic [CLASSES-1:0][CREDIT_BITS-1:0] avail,
+    output logic [CLASSES-1:0][            8:0] consume,
+
+    // Flit close
+    input  logic                                 out_load,
+    output logic                                 emit,
+    output logic [  $clog2(FLIT_SLOTS+1)-1:0]    pop_count,
+    output logic [            FLIT_SLOTS-1:0]    keep,
+    output logic                                 blocked,
+    output logic [$clog2(QUEUE_DEPTH+1)-1:0]     queue_count
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned POS_BITS = $clog2(FLIT_SLOTS + 1);
+  localparam int unsigned QCOUNT_BITS = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned PKT_CREDIT_BITS = 7;
+  localparam int unsigned CONSUME_BITS = 9;
+
+  typedef logic [PTR_BITS-1:0] ptr_t;
+  typedef logic [POS_BITS-1:0] pos_t;
+
+  typedef struct packed {
+    ptr_t                       pos;
+    logic [1:0]                 cls;
+    logic [PKT_CREDIT_BITS-1:0] credits;
+  } entry_t;
+
+  entry_t queue[QUEUE_DEPTH];
+
+  // ==========================================================================
+  // Packet starts in the flit window
+  // ==========================================================================
+  // Every queued start lies in the FIFO, so a start within FLIT_SLOTS of the
+  // head is also within the fill.
+
+  logic [WINDOW_STARTS-1:0] found;
+  pos_t                     found_pos[WINDOW_STARTS];
+  pos_t                     fill;
+
+  assign fill = count >= ($bits(count))'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count);
+
+  always_comb begin
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      ptr_t offset;
+      offset       = queue[j].pos - head;
+      found[j]     = queue_count > QCOUNT_BITS'(j) && offset < ptr_t'(FLIT_SLOTS);
+      found_pos[j] = pos_t'(offset);
+    end
+  end
+
+  // ==========================================================================
+  // Credit gate
+  // ==========================================================================
+  // The consume register reaches the credit manager one cycle late, so its
+  // value is taken off avail for one cycle to avoid spending a credit twice.
+  // Partial sums hold the credits of the first n starts per class, and they
+  // come from registers only, so avail enters at the compares.
+
+  logic    [ CONSUME_BITS-1:0] consume_reg[        CLASSES];
+  credit_t                     budget     [        CLASSES];
+  logic    [ CONSUME_BITS-1:0] partial    [WINDOW_STARTS+1] [CLASSES];
+  logic    [WINDOW_STARTS-1:0] fits;
+  logic    [WINDOW_STARTS-1:0] first_block;
+  pos_t                        blocked_pos;
+
+  always_comb begin
+    logic admit_run;
+
+    for (int c = 0; c < CLASSES; c++) begin
+      budget[c]     = credit_t'(avail[c]) - credit_t'(consume_reg[c]);
+      partial[0][c] = '0;
+    end
+    for (int n = 1; n <= WINDOW_STARTS; n++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        partial[n][c] = partial[n-1][c];
+        if (found[n-1] && queue[n-1].cls == 2'(c)) begin
+          partial[n][c] = partial[n-1][c] + CONSUME_BITS'(queue[n-1].credits);
+        end
+      end
+    end
+
+    // Each start needs its own credits plus those of earlier starts of its class
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      fits[j] = !found[j];
+      for (int c = 0; c < CLASSES; c++) begin
+        if (queue[j].cls == 2'(c) &&
+            (CREDIT_BITS + 1)'(partial[j+1][c]) <= (CREDIT_BITS + 1)'(budget[c])) begin
+          fits[j] = 1'b1;
+        end
+      end
+    end
+
+    admit_run = 1'b1;
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      first_block[j] = admit_run && !fits[j];
+      admit_run      = admit_run && fits[j];
+    end
+    blocked     = !admit_run;
+    blocked_pos = '0;
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      blocked_pos = blocked_pos | (first_block[j] ? found_pos[j] : '0);
+    end
+  end
+
+  // ==========================================================================
+  // Flit close rule
+  // ==========================================================================
+  // A flit closes full, or early with the pad code when its last packet is
+  // complete and nothing else can join it: the next start lacks credits, or
+  // the FIFO ends at a packet boundary and the input register holds no slot.
+
+  logic                   close;
+  logic [WINDOW_STARTS:0] pop_select;
+
+  always_comb begin
+    if (blocked) begin
+      close = blocked_pos != '0;
+    end else begin
+      close = fill == pos_t'(FLIT_SLOTS) || (fill != '0 && boundary && !beat_waiting);
+    end
+    emit = close && out_load && !rst;
+    pop_count = !emit ? '0 : blocked ? blocked_pos : fill;
+
+    // Starts placed, one-hot
+    for (int n = 0; n <= WINDOW_STARTS; n++) begin
+      logic all_found;
+      all_found = (n == 0 || found[n-1]) && (n == WINDOW_STARTS || !found[n]);
+      pop_select[n] = (n == 0 && !emit) || (emit && !blocked && all_found);
+      if (n < WINDOW_STARTS) begin
+        pop_select[n] = pop_select[n] || (emit && first_block[n]);
+      end
+    end
+
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      keep[k] = !blocked && pos_t'(k) < fill;
+      for (int j = 0; j < WINDOW_STARTS; j++) begin
+        keep[k] = keep[k] || (first_block[j] && pos_t'(k) < found_pos[j]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credit consume register
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (rst) begin
+        consume_reg[c] <= '0;
+      end else begin
+        consume_reg[c] <= '0;
+        for (int n = 1; n <= WINDOW_STARTS; n++) begin
+          if (pop_select[n]) begin
+            consume_reg[c] <= partial[n][c];
+          end
+        end
+      end
+    end
+  end
+
+  // The credit manager clears avail in a flush, so nothing is reported then
+  for (genvar c = 0; c < CLASSES; c++) begin : g_consume
+    assign consume[c] = rst ? '0 : consume_reg[c];
+  end
+
+  // ==========================================================================
+  // Start queue
+  // ==========================================================================
+  // Placed starts leave the front and new starts join behind the kept ones.
+  // Each shift amount has its own candidate, so the gate result only drives
+  // the final select.
+
+  entry_t                   arrival    [PARSE_STARTS];
+  logic   [QCOUNT_BITS-1:0] arrive_count;
+  entry_t                   queue_next [QUEUE_DEPTH];
+  logic   [QCOUNT_BITS-1:0] count_next;
+
+  always_comb begin
+    arrive_count = '0;
+    for (int i = 0; i < PARSE_STARTS; i++) begin
+      arrival[i].pos     = tail + ptr_t'(start_offset[i]);
+      arrival[i].cls     = start_class[i];
+      arrival[i].credits = start_credits[i];
+      arrive_count       = arrive_count + QCOUNT_BITS'(write && start_valid[i]);
+    end
+
+    count_next = queue_count + arrive_count;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      queue_next[e] = '0;
+    end
+    for (int n = 0; n <= WINDOW_STARTS; n++) begin
+      if (pop_select[n]) begin
+        count_next = queue_count + arrive_count - QCOUNT_BITS'(n);
+      end
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        entry_t                   candidate;
+        logic   [QCOUNT_BITS-1:0] source;
+        logic   [QCOUNT_BITS-1:0] fresh;
+        source = QCOUNT_BITS'(e + n);
+        fresh  = source - queue_count;
+        if (source < queue_count && e + n < QUEUE_DEPTH) begin
+          candidate = queue[(e+n)%QUEUE_DEPTH];
+        end else if (fresh < QCOUNT_BITS'(PARSE_STARTS)) begin
+          candidate = arrival[fresh[$clog2(PARSE_STARTS)-1:0]];
+        end else begin
+          candidate = '0;
+        end
+        queue_next[e] = queue_next[e] | (pop_select[n] ? candidate : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      queue[e] <= queue_next[e];
+    end
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// ============================================================================
+// jj_tx_slot_fifo.sv : TX slot FIFO banked by slot position
+// ============================================================================
+
+module jj_tx_slot_fifo
+  import jj_pkg::*;
+#(
+    parameter int unsigned FIFO_SLOTS = 64
+) (
+    input logic clk,
+    input logic rst,
+
+    // Write side, one beat of contiguous slots
+    input  logic                                  write,
+    input  beat_t                                 write_beat,
+    input  logic  [    $clog2(BEAT_SLOTS)-1:0]    write_offset,
+    input  logic  [    $clog2(BEAT_SLOTS+1)-1:0]  write_count,
+    output logic                                  room,
+    output logic  [    $clog2(FIFO_SLOTS)-1:0]    tail,
+
+    // Read side, the flit window at the head
+    input  logic  [    $clog2(FLIT_SLOTS+1)-1:0]  pop_count,
+    output payload_t                              window,
+    output logic  [    $clog2(FIFO_SLOTS)-1:0]    head,
+    output logic  [$clog2(FIFO_SLOTS+1)-1:0]      count
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned BANKS = BEAT_SLOTS;
+  localparam int unsigned ROWS = FIFO_SLOTS / BANKS;
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned PTR_BITS = $clog2(FIFO_SLOTS);
+  localparam int unsigned COUNT_BITS = $clog2(FIFO_SLOTS + 1);
+  localparam int unsigned WRITE_BITS = $clog2(BEAT_SLOTS + 1);
+
+  typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  slot_t store[BANKS][ROWS];
+
+  // ==========================================================================
+  // Pointers and count
+  // ==========================================================================
+
+  logic [COUNT_BITS-1:0] push;
+
+  assign push = write ? COUNT_BITS'(write_count) : '0;
+  assign room = count <= COUNT_BITS'(FIFO_SLOTS - BEAT_SLOTS);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+    end else begin
+      head  <= head + PTR_BITS'(pop_count);
+      tail  <= tail + PTR_BITS'(push);
+      count <= count + push - COUNT_BITS'(pop_count);
+    end
+  end
+
+  // ==========================================================================
+  // Write rotator
+  // ==========================================================================
+  // Beat slot write_offset + i lands in bank (tail + i) mod BANKS.
+
+  bank_t write_shift;
+  slot_t write_stage[BANK_BITS+1][BANKS];
+
+  assign write_shift = tail[BANK_BITS-1:0] - write_offset;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      write_stage[0][b] = write_beat[b*SLOT_BITS+:SLOT_BITS];
+    end
+    for (int level = 0; level < BANK_BITS; level++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        write_stage[level+1][b] = write_shift[level] ?
+            write_stage[level][(b+BANKS-(1<<level))%BANKS] : write_stage[level][b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank write
+  // ==========================================================================
+
+  logic [BANKS-1:0] bank_write;
+  row_t             write_row  [BANKS];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_t offset;
+      offset        = bank_t'(b) - tail[BANK_BITS-1:0];
+      bank_write[b] = write && WRITE_BITS'(offset) < write_count;
+      write_row[b]  = tail[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < tail[BANK_BITS-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (bank_write[b] && write_row[b] == row_t'(r)) begin
+          store[b][r] <= write_stage[BANK_BITS][b];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank read and read rotator
+  // ==========================================================================
+  // Window slot k is bank (head + k) mod BANKS.
+
+  slot_t read_stage[BANK_BITS+1][BANKS];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      row_t read_row;
+      read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < head[BANK_BITS-1:0]);
+      read_stage[0][b] = store[b][read_row];
+    end
+    for (int level = 0; level < BANK_BITS; level++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        read_stage[level+1][k] = head[level] ?
+            read_stage[level][(k+(1<<level))%BANKS] : read_stage[level][k];
+      end
+    end
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      window[k*SLOT_BITS+:SLOT_BITS] = read_stage[BANK_BITS][k];
+    end
+  end
+
+endmodule
