@@ -55,18 +55,18 @@ module jj_tx_packer
   // Descriptor parse
   // ==========================================================================
 
-  logic                                          room;
-  logic                                          write;
-  beat_t                                         write_beat;
-  logic        [  INDEX_BITS-1:0]                write_offset;
-  logic        [  WRITE_BITS-1:0]                write_count;
-  logic        [PARSE_STARTS-1:0]                start_valid;
-  logic        [PARSE_STARTS-1:0][INDEX_BITS-1:0] start_offset;
-  logic        [PARSE_STARTS-1:0][           1:0] start_class;
-  logic        [PARSE_STARTS-1:0][           6:0] start_credits;
-  logic                                          boundary;
-  logic                                          beat_waiting;
-  logic                                          beat_held;
+  logic                                     room;
+  logic                                     write;
+  beat_t                                    write_beat;
+  logic  [  INDEX_BITS-1:0]                 write_offset;
+  logic  [  WRITE_BITS-1:0]                 write_count;
+  logic  [PARSE_STARTS-1:0]                 start_valid;
+  logic  [PARSE_STARTS-1:0][INDEX_BITS-1:0] start_offset;
+  logic  [PARSE_STARTS-1:0][           1:0] start_class;
+  logic  [PARSE_STARTS-1:0][           6:0] start_credits;
+  logic                                     boundary;
+  logic                                     beat_waiting;
+  logic                                     beat_held;
 
   jj_tx_packer_parse #(
       .CLASSES(CLASSES)
@@ -98,28 +98,46 @@ module jj_tx_packer
   // ==========================================================================
   // Slot FIFO
   // ==========================================================================
+  // Beat slot write_offset + i goes to bank (tail + i) mod BEAT_SLOTS, and
+  // window slot k comes from bank (head + k) mod BEAT_SLOTS.
 
-  logic     [  PTR_BITS-1:0] tail;
-  logic     [  PTR_BITS-1:0] head;
-  logic     [COUNT_BITS-1:0] count;
-  logic     [  POP_BITS-1:0] pop_count;
-  payload_t                  window;
+  logic  [  PTR_BITS-1:0] tail;
+  logic  [  PTR_BITS-1:0] head;
+  logic  [COUNT_BITS-1:0] count;
+  logic  [  POP_BITS-1:0] pop_count;
+  logic  [INDEX_BITS-1:0] write_shift;
+  beat_t                  write_data;
+  beat_t                  read_data;
+  beat_t                  window;
+
+  assign write_shift = write_offset - tail[INDEX_BITS-1:0];
+
+  jj_tx_slot_rotate u_write_rotate (
+      .data_in (write_beat),
+      .amount  (write_shift),
+      .data_out(write_data)
+  );
 
   jj_tx_slot_fifo #(
       .FIFO_SLOTS(FIFO_SLOTS)
   ) u_slot_fifo (
-      .clk         (clk),
-      .rst         (flush),
-      .write       (write),
-      .write_beat  (write_beat),
-      .write_offset(write_offset),
-      .write_count (write_count),
-      .room        (room),
-      .tail        (tail),
-      .pop_count   (pop_count),
-      .window      (window),
-      .head        (head),
-      .count       (count)
+      .clk        (clk),
+      .rst        (flush),
+      .write      (write),
+      .write_data (write_data),
+      .write_count(write_count),
+      .room       (room),
+      .tail       (tail),
+      .pop_count  (pop_count),
+      .read_data  (read_data),
+      .head       (head),
+      .count      (count)
+  );
+
+  jj_tx_slot_rotate u_read_rotate (
+      .data_in (read_data),
+      .amount  (head[INDEX_BITS-1:0]),
+      .data_out(window)
   );
 
   // ==========================================================================
@@ -129,7 +147,7 @@ module jj_tx_packer
   logic                   out_valid;
   logic                   out_load;
   logic                   emit;
-  logic [FLIT_SLOTS-1:0]  keep;
+  logic [ FLIT_SLOTS-1:0] keep;
   logic                   blocked;
   logic [QCOUNT_BITS-1:0] queue_count;
 

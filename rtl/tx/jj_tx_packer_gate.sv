@@ -34,12 +34,12 @@ module jj_tx_packer_gate
     output logic [CLASSES-1:0][            8:0] consume,
 
     // Flit close
-    input  logic                                 out_load,
-    output logic                                 emit,
-    output logic [  $clog2(FLIT_SLOTS+1)-1:0]    pop_count,
-    output logic [            FLIT_SLOTS-1:0]    keep,
-    output logic                                 blocked,
-    output logic [$clog2(QUEUE_DEPTH+1)-1:0]     queue_count
+    input  logic                             out_load,
+    output logic                             emit,
+    output logic [ $clog2(FLIT_SLOTS+1)-1:0] pop_count,
+    output logic [           FLIT_SLOTS-1:0] keep,
+    output logic                             blocked,
+    output logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
 
   // ==========================================================================
@@ -60,7 +60,7 @@ module jj_tx_packer_gate
     logic [PKT_CREDIT_BITS-1:0] credits;
   } entry_t;
 
-  entry_t queue[QUEUE_DEPTH];
+  entry_t                     queue    [  QUEUE_DEPTH];
 
   // ==========================================================================
   // Packet starts in the flit window
@@ -68,9 +68,9 @@ module jj_tx_packer_gate
   // Every queued start lies in the FIFO, so a start within FLIT_SLOTS of the
   // head is also within the fill.
 
-  logic [WINDOW_STARTS-1:0] found;
-  pos_t                     found_pos[WINDOW_STARTS];
-  pos_t                     fill;
+  logic   [WINDOW_STARTS-1:0] found;
+  pos_t                       found_pos[WINDOW_STARTS];
+  pos_t                       fill;
 
   assign fill = count >= ($bits(count))'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count);
 
@@ -91,9 +91,9 @@ module jj_tx_packer_gate
   // Partial sums hold the credits of the first n starts per class, and they
   // come from registers only, so avail enters at the compares.
 
-  logic    [ CONSUME_BITS-1:0] consume_reg[        CLASSES];
-  credit_t                     budget     [        CLASSES];
-  logic    [ CONSUME_BITS-1:0] partial    [WINDOW_STARTS+1] [CLASSES];
+  logic    [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
+  credit_t                     budget      [        CLASSES];
+  logic    [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
   logic    [WINDOW_STARTS-1:0] fits;
   logic    [WINDOW_STARTS-1:0] first_block;
   pos_t                        blocked_pos;
@@ -205,9 +205,9 @@ module jj_tx_packer_gate
   // Each shift amount has its own candidate, so the gate result only drives
   // the final select.
 
-  entry_t                   arrival    [PARSE_STARTS];
+  entry_t                   arrival      [PARSE_STARTS];
   logic   [QCOUNT_BITS-1:0] arrive_count;
-  entry_t                   queue_next [QUEUE_DEPTH];
+  entry_t                   queue_next   [ QUEUE_DEPTH];
   logic   [QCOUNT_BITS-1:0] count_next;
 
   always_comb begin

@@ -14,21 +14,21 @@ module jj_tx_packer_parse
     input logic link_active,
 
     // TX stream
-    input  logic  [BEAT_BITS-1:0] tx_tdata,
-    input  logic  [BEAT_SLOTS-1:0] tx_tkeep,
-    input  logic  [BEAT_SLOTS-1:0] tx_tsop,
-    input  logic                   tx_tvalid,
-    output logic                   tx_tready,
+    input  logic [ BEAT_BITS-1:0] tx_tdata,
+    input  logic [BEAT_SLOTS-1:0] tx_tkeep,
+    input  logic [BEAT_SLOTS-1:0] tx_tsop,
+    input  logic                  tx_tvalid,
+    output logic                  tx_tready,
 
     // Slot FIFO write
-    input  logic                                room,
-    output logic                                write,
-    output beat_t                               write_beat,
-    output logic  [  $clog2(BEAT_SLOTS)-1:0]    write_offset,
-    output logic  [$clog2(BEAT_SLOTS+1)-1:0]    write_count,
+    input  logic                             room,
+    output logic                             write,
+    output beat_t                            write_beat,
+    output logic  [  $clog2(BEAT_SLOTS)-1:0] write_offset,
+    output logic  [$clog2(BEAT_SLOTS+1)-1:0] write_count,
 
     // Packet starts of the written slots, first to last
-    output logic [PARSE_STARTS-1:0]                        start_valid,
+    output logic [PARSE_STARTS-1:0]                         start_valid,
     output logic [PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
     output logic [PARSE_STARTS-1:0][                   1:0] start_class,
     output logic [PARSE_STARTS-1:0][                   6:0] start_credits,
@@ -59,14 +59,14 @@ module jj_tx_packer_parse
   // Stream input register
   // ==========================================================================
 
-  logic                  fatal;
-  logic                  discard;
-  end_t                  remain;
-  logic                  in_valid;
-  beat_t                 in_data;
-  logic [BEAT_SLOTS-1:0] in_keep;
-  logic [BEAT_SLOTS-1:0] in_mark;
-  logic                  in_take;
+  logic                   fatal;
+  logic                   discard;
+  end_t                   remain;
+  logic                   in_valid;
+  beat_t                  in_data;
+  logic  [BEAT_SLOTS-1:0] in_keep;
+  logic  [BEAT_SLOTS-1:0] in_mark;
+  logic                   in_take;
 
   assign fatal        = desc_error || frame_error;
   assign in_take      = in_valid && room;

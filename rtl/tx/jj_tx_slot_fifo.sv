@@ -10,19 +10,18 @@ module jj_tx_slot_fifo
     input logic clk,
     input logic rst,
 
-    // Write side, one beat of contiguous slots
-    input  logic                                  write,
-    input  beat_t                                 write_beat,
-    input  logic  [    $clog2(BEAT_SLOTS)-1:0]    write_offset,
-    input  logic  [    $clog2(BEAT_SLOTS+1)-1:0]  write_count,
-    output logic                                  room,
-    output logic  [    $clog2(FIFO_SLOTS)-1:0]    tail,
+    // Write side, slots in bank order from bank tail mod BEAT_SLOTS
+    input  logic                             write,
+    input  beat_t                            write_data,
+    input  logic  [$clog2(BEAT_SLOTS+1)-1:0] write_count,
+    output logic                             room,
+    output logic  [  $clog2(FIFO_SLOTS)-1:0] tail,
 
-    // Read side, the flit window at the head
-    input  logic  [    $clog2(FLIT_SLOTS+1)-1:0]  pop_count,
-    output payload_t                              window,
-    output logic  [    $clog2(FIFO_SLOTS)-1:0]    head,
-    output logic  [$clog2(FIFO_SLOTS+1)-1:0]      count
+    // Read side, the row at the head in every bank
+    input  logic  [$clog2(FLIT_SLOTS+1)-1:0] pop_count,
+    output beat_t                            read_data,
+    output logic  [  $clog2(FIFO_SLOTS)-1:0] head,
+    output logic  [$clog2(FIFO_SLOTS+1)-1:0] count
 );
 
   // ==========================================================================
@@ -64,30 +63,10 @@ module jj_tx_slot_fifo
   end
 
   // ==========================================================================
-  // Write rotator
-  // ==========================================================================
-  // Beat slot write_offset + i lands in bank (tail + i) mod BANKS.
-
-  bank_t write_shift;
-  slot_t write_stage[BANK_BITS+1][BANKS];
-
-  assign write_shift = tail[BANK_BITS-1:0] - write_offset;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      write_stage[0][b] = write_beat[b*SLOT_BITS+:SLOT_BITS];
-    end
-    for (int level = 0; level < BANK_BITS; level++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        write_stage[level+1][b] = write_shift[level] ?
-            write_stage[level][(b+BANKS-(1<<level))%BANKS] : write_stage[level][b];
-      end
-    end
-  end
-
-  // ==========================================================================
   // Bank write
   // ==========================================================================
+  // A beat of up to BANKS slots writes every bank at most once, in the row of
+  // the tail or the row after it.
 
   logic [BANKS-1:0] bank_write;
   row_t             write_row  [BANKS];
@@ -105,33 +84,21 @@ module jj_tx_slot_fifo
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         if (bank_write[b] && write_row[b] == row_t'(r)) begin
-          store[b][r] <= write_stage[BANK_BITS][b];
+          store[b][r] <= write_data[b*SLOT_BITS+:SLOT_BITS];
         end
       end
     end
   end
 
   // ==========================================================================
-  // Bank read and read rotator
+  // Bank read
   // ==========================================================================
-  // Window slot k is bank (head + k) mod BANKS.
-
-  slot_t read_stage[BANK_BITS+1][BANKS];
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       row_t read_row;
       read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < head[BANK_BITS-1:0]);
-      read_stage[0][b] = store[b][read_row];
-    end
-    for (int level = 0; level < BANK_BITS; level++) begin
-      for (int k = 0; k < BANKS; k++) begin
-        read_stage[level+1][k] = head[level] ?
-            read_stage[level][(k+(1<<level))%BANKS] : read_stage[level][k];
-      end
-    end
-    for (int k = 0; k < FLIT_SLOTS; k++) begin
-      window[k*SLOT_BITS+:SLOT_BITS] = read_stage[BANK_BITS][k];
+      read_data[b*SLOT_BITS+:SLOT_BITS] = store[b][read_row];
     end
   end
 

@@ -27,6 +27,7 @@ SOURCES = [
     "rtl/common/jj_pkg.sv",
     "rtl/common/jj_credit_if.sv",
     "rtl/common/jj_payload_if.sv",
+    "rtl/tx/jj_tx_slot_rotate.sv",
     "rtl/tx/jj_tx_slot_fifo.sv",
     "rtl/tx/jj_tx_packer_parse.sv",
     "rtl/tx/jj_tx_packer_gate.sv",
@@ -164,6 +165,10 @@ class PackerBench:
                     self.mark_cycle[slot.packet] = self.cycle
             self.beat = None
 
+        # Nothing held means no flit waits for the builder
+        if not int(dut.slots_held.value):
+            assert not valid, "flit on the payload port with no slot held"
+
         # Payload handshake, not counted while the packer is flushed
         if valid and self.ready and not self.flushed:
             self.capture(payload_slots(int(dut.payload_data.value)))
@@ -230,6 +235,7 @@ class PackerBench:
             if not self.stream and self.beat is None and self.delivered_all():
                 for _ in range(10):
                     await self.step()
+                assert not int(self.dut.slots_held.value), "slots held after every packet left"
                 return
         packer = self.dut.u_jj_tx_packer
         raise AssertionError(
@@ -350,7 +356,7 @@ async def light_load_latency(dut):
         while not bench.prev_valid:
             await bench.step()
             assert bench.cycle - accepted <= 6, "packet did not leave"
-        assert bench.cycle - accepted == 4, f"payload valid {bench.cycle - accepted} cycles after the beat"
+        assert bench.cycle - accepted == 3, f"payload valid {bench.cycle - accepted} cycles after the beat"
         for _ in range(3):
             await bench.step()
     assert len(bench.received) == 3
@@ -535,6 +541,61 @@ async def starved_class(dut):
     bench.returns.append((bench.cycle, 0, bench.adv[0]))
     await bench.run_until_drained(5000)
     bench.check_delivery()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def slots_held_tracks_slots(dut):
+    """slots_held rises with the accepted beat and stays high while a slot
+    waits in the FIFO or a flit waits for the builder."""
+    rng = random.Random("held")
+    bench = PackerBench(dut, rng)
+    bench.valid_chance = 0.0
+    await bench.start()
+    for _ in range(3):
+        await bench.step()
+        assert not int(dut.slots_held.value), "slots held after reset"
+
+    # Open packet: the first ten slots wait for the rest
+    packet = make_packet(rng, bench.classes, length=32, cls=0)
+    bench.add_packets([packet])
+    bench.beat = [bench.stream.popleft() for _ in range(10)]
+    await bench.step()
+    assert bench.beat is None, "beat not accepted"
+    for _ in range(40):
+        await bench.step()
+        assert int(dut.slots_held.value), "open packet not held"
+
+    # Builder busy: the closed flits still count as held
+    bench.ready_chance = 0.0
+    bench.valid_chance = 1.0
+    bench.beat_size = lambda: 16
+    for _ in range(30):
+        await bench.step()
+        assert int(dut.slots_held.value), "flit waiting for the builder not held"
+    assert not bench.stream and bench.beat is None and bench.prev_valid
+    bench.ready_chance = 1.0
+    await bench.run_until_drained(100)
+    bench.check_delivery()
+
+    # A beat that only closes with the pad code is held for one cycle
+    bench.ready_chance = 1.0
+    bench.valid_chance = 0.0
+    bench.beat = [StreamSlot(rng.getrandbits(SLOT_BITS) & ~0xFFFF, True, -1)]
+    await bench.step()
+    await bench.step()
+    assert int(dut.slots_held.value), "accepted beat not held"
+    await bench.step()
+    assert not int(dut.slots_held.value), "pad-only beat still held"
+
+    # A link-down drops every held slot
+    second = make_packet(rng, bench.classes, length=32, cls=0)
+    bench.add_packets([second])
+    bench.beat = [bench.stream.popleft() for _ in range(12)]
+    for _ in range(4):
+        await bench.step()
+    assert int(dut.slots_held.value)
+    await bench.disrupt("link_down", 2)
+    assert not int(dut.slots_held.value), "slots held after a link-down"
 
 
 # ============================================================================
