@@ -37,38 +37,40 @@ All datapath units run on the core clock and move at most one flit per cycle. Un
 
 The units and their modules are listed in the table below. Each unit has a bound checker module beside it that holds its concurrent assertions.
 
-=======================  =================  ========  ============================================
-Unit                     Modules            Folder    Function
-=======================  =================  ========  ============================================
-TX slot packer           jj_tx_packer       rtl/tx    Slot FIFO from 16-slot beats to 15-slot
-                                                      flits, descriptor parse, credit gate, flit
-                                                      close rule
-Credit manager           jj_credit_mgr      rtl/tx    Limit, consumed, held and returned counts
-                                                      per class, initial grant
-Flit builder             jj_flit_builder,   rtl/tx    New or replay select, three-stage CRC, RS
-                         jj_crc_pipe,                 encoder
+=======================  ====================  ========  ============================================
+Unit                     Modules               Folder    Function
+=======================  ====================  ========  ============================================
+TX slot packer           jj_tx_packer,         rtl/tx    Descriptor parse, banked slot FIFO from
+                         jj_tx_packer_parse,             16-slot beats to 15-slot flits, packet start
+                         jj_tx_slot_fifo,                queue, credit gate, flit close rule, flit
+                         jj_tx_slot_rotate,              assembly
+                         jj_tx_packer_gate
+Credit manager           jj_credit_mgr         rtl/tx    Limit, consumed, held and returned counts
+                                                         per class, initial grant
+Flit builder             jj_flit_builder,      rtl/tx    New or replay select, three-stage CRC, RS
+                         jj_crc_pipe,                    encoder
                          jj_rs_enc
-Message scheduler        jj_msg_sched       rtl/tx    ACK and MSG for every wire flit
-Replay and retry         jj_replay_buf,     rtl/tx    Sequence numbers, window, ACK and RETRY
-                         jj_retry_ctrl                processing, replay banks, selective queue,
-                                                      go-back walk
-Lane transmit            jj_lane_tx         rtl/tx    Flit FIFO, late stamp, null flits, striping,
-                                                      scramblers, training words
-Lane receive             jj_lane_rx,        rtl/rx    Bit alignment per lane, deskew,
-                         jj_lane_align,               descrambling, destriping
+Message scheduler        jj_msg_sched          rtl/tx    ACK and MSG for every wire flit
+Replay and retry         jj_replay_buf,        rtl/tx    Sequence numbers, window, ACK and RETRY
+                         jj_retry_ctrl                   processing, replay banks, selective queue,
+                                                         go-back walk
+Lane transmit            jj_lane_tx            rtl/tx    Flit FIFO, late stamp, null flits, striping,
+                                                         scramblers, training words
+Lane receive             jj_lane_rx,           rtl/rx    Bit alignment per lane, deskew,
+                         jj_lane_align,                  descrambling, destriping
                          jj_lane_deskew
-FEC decoder              jj_fec_dec         rtl/rx    Clean-null check, syndromes, single symbol
-                                                      correction per codeword
-RX checker               jj_rx_check        rtl/rx    CRC check, sequence check, hole tracker,
-                                                      retry requests, header dispatch
-Reorder buffer           jj_reorder_buf,    rtl/rx    Store by sequence, in-order release, ACK,
-                         jj_rx_unpack                 descriptor parse into RX stream beats
-Power and link manager   jj_power_mgr       rtl/ctrl  Link states, training, width and idle
-                                                      handshakes, retrain, lane and SRAM enables
-Registers and counters   jj_regs,           rtl/ctrl  APB slave and clock crossing, registers,
-                         jj_apb_cdc                   counters, interrupts
-Top level                jj_dll             rtl/top   Flat ports, unit wiring, reset synchronizers
-=======================  =================  ========  ============================================
+FEC decoder              jj_fec_dec            rtl/rx    Clean-null check, syndromes, single symbol
+                                                         correction per codeword
+RX checker               jj_rx_check           rtl/rx    CRC check, sequence check, hole tracker,
+                                                         retry requests, header dispatch
+Reorder buffer           jj_reorder_buf,       rtl/rx    Store by sequence, in-order release, ACK,
+                         jj_rx_unpack                    descriptor parse into RX stream beats
+Power and link manager   jj_power_mgr          rtl/ctrl  Link states, training, width and idle
+                                                         handshakes, retrain, lane and SRAM enables
+Registers and counters   jj_regs,              rtl/ctrl  APB slave and clock crossing, registers,
+                         jj_apb_cdc                      counters, interrupts
+Top level                jj_dll                rtl/top   Flat ports, unit wiring, reset synchronizers
+=======================  ====================  ========  ============================================
 
 The shared definitions are the package ``jj_pkg`` (flit geometry, header and message fields, descriptor, training word, scrambler, CRC, GF(2^8) and late-stamp functions) and the generated packages ``jj_tables_pkg`` (CRC and RS constant tables) and ``jj_regs_pkg`` (register addresses and fields). The register package and the software header are generated from one register table, and ``make regs`` fails when either is out of date. The wrappers ``jj_sram_sp``, ``jj_clock_gate``, ``jj_sync`` and ``jj_reset_sync`` hide the RAM macros, clock gates and synchronizers.
 
@@ -78,14 +80,13 @@ The shared definitions are the package ``jj_pkg`` (flit geometry, header and mes
 3.1 Transmit
 ------------
 
-The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 10 cycles, or 11 when the PHY skips a strobe, against the limit of 12.
+The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 9 cycles, or 10 when the PHY skips a strobe, against the limit of 12.
 
 ===============  =================================================  ======
 Unit             Stage                                              Cycles
 ===============  =================================================  ======
 Packer           Stream input register                              1
-Packer           Slot FIFO write                                    1
-Packer           Flit window register                               1
+Packer           Descriptor parse, slot FIFO and start queue write  1
 Packer           Credit gate, close rule, payload output register   1
 Flit builder     New or replay select, sequence number, replay      1
                  write
@@ -94,8 +95,10 @@ Flit builder     RS encoder                                         1
 Lane transmit    Lane FIFO, passed through when empty               0
 Lane transmit    Late stamp, striping, scrambling, PHY register     1
 Lane transmit    Wait for the strobe, at most                       1
-Total                                                               11
+Total                                                               10
 ===============  =================================================  ======
+
+The packer's slot FIFO holds 64 slots in 16 banks of 4 rows, and slot n of the stream is placed in bank n mod 16. A rotator turns each beat so that its first kept slot meets the bank of the tail, and a second rotator turns the 16 banks at the head into flit slot order. The parser also queues the FIFO position, class and credits of every packet start. The credit gate therefore reads the first four starts from the front of that queue and never searches the slot FIFO, and the slot data is read only for the payload output register.
 
 The flit builder takes a flit in cycle T and presents it to lane transmit in cycle T+5, and its pipeline never stalls. It issues flits against a count of free entries in the 8-flit lane FIFO, spending one when it takes a flit and regaining one when lane transmit pops, so a taken flit never waits inside the CRC pipeline. A replay offer always wins the take over a new payload.
 
@@ -167,7 +170,8 @@ The other buffers are flip-flops, as listed in the table below.
 ===============  =============================================================
 Unit             Storage
 ===============  =============================================================
-Packer           Slot FIFO of 64 slots and one payload output register
+Packer           Slot FIFO of 64 slots, start queue of 16 entries and one payload
+                 output register
 Lane transmit    Lane FIFO of 8 flits
 Retry control    Selective queue of 8 sequence numbers
 Lane receive     Deskew delay lines of 8 words per lane
@@ -183,7 +187,7 @@ The block has two clock domains. The core clock (533.33 MHz) runs every datapath
 
 Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
-The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
 
 Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 

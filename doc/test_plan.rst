@@ -26,7 +26,7 @@ Wrappers                  dv/unit/common            RAM wrapper with sleep and a
 TX slot packer            dv/unit/tx_packer         Packing against a Python packer, close rule,    Written
                                                     credit gate, starved class, framing errors,
                                                     resynchronization after link-down, full rate
-                                                    with 64-byte packets
+                                                    with 64-byte packets, slots_held
 Credit manager            dv/unit/credit_mgr        Grant and returns against a model, held         Written
                                                     credits across link-down, protocol errors,
                                                     one and four classes

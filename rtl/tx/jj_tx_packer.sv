@@ -60,6 +60,8 @@ module jj_tx_packer
   beat_t                                    write_beat;
   logic  [  INDEX_BITS-1:0]                 write_offset;
   logic  [  WRITE_BITS-1:0]                 write_count;
+  logic                                     commit;
+  logic  [  WRITE_BITS-1:0]                 commit_count;
   logic  [PARSE_STARTS-1:0]                 start_valid;
   logic  [PARSE_STARTS-1:0][INDEX_BITS-1:0] start_offset;
   logic  [PARSE_STARTS-1:0][           1:0] start_class;
@@ -84,6 +86,8 @@ module jj_tx_packer
       .write_beat   (write_beat),
       .write_offset (write_offset),
       .write_count  (write_count),
+      .commit       (commit),
+      .commit_count (commit_count),
       .start_valid  (start_valid),
       .start_offset (start_offset),
       .start_class  (start_class),
@@ -98,19 +102,18 @@ module jj_tx_packer
   // ==========================================================================
   // Slot FIFO
   // ==========================================================================
-  // Beat slot write_offset + i goes to bank (tail + i) mod BEAT_SLOTS, and
-  // window slot k comes from bank (head + k) mod BEAT_SLOTS.
+  // Beat slot write_offset + i goes to bank (write_bank + i) mod BEAT_SLOTS,
+  // and window slot k comes from bank (head + k) mod BEAT_SLOTS.
 
+  logic  [INDEX_BITS-1:0] write_bank;
   logic  [  PTR_BITS-1:0] tail;
   logic  [  PTR_BITS-1:0] head;
-  logic  [COUNT_BITS-1:0] count;
-  logic  [  POP_BITS-1:0] pop_count;
   logic  [INDEX_BITS-1:0] write_shift;
   beat_t                  write_data;
   beat_t                  read_data;
   beat_t                  window;
 
-  assign write_shift = write_offset - tail[INDEX_BITS-1:0];
+  assign write_shift = write_offset - write_bank;
 
   jj_tx_slot_rotate u_write_rotate (
       .data_in (write_beat),
@@ -121,17 +124,17 @@ module jj_tx_packer
   jj_tx_slot_fifo #(
       .FIFO_SLOTS(FIFO_SLOTS)
   ) u_slot_fifo (
-      .clk        (clk),
-      .rst        (flush),
-      .write      (write),
-      .write_data (write_data),
-      .write_count(write_count),
-      .room       (room),
-      .tail       (tail),
-      .pop_count  (pop_count),
-      .read_data  (read_data),
-      .head       (head),
-      .count      (count)
+      .clk         (clk),
+      .rst         (flush),
+      .write       (write),
+      .write_data  (write_data),
+      .write_count (write_count),
+      .write_bank  (write_bank),
+      .commit      (commit),
+      .commit_count(commit_count),
+      .tail        (tail),
+      .head        (head),
+      .read_data   (read_data)
   );
 
   jj_tx_slot_rotate u_read_rotate (
@@ -141,17 +144,16 @@ module jj_tx_packer
   );
 
   // ==========================================================================
-  // Credit gate and close rule
+  // Credit gate and flit assembly
   // ==========================================================================
 
-  logic                   out_valid;
-  logic                   out_load;
-  logic                   emit;
-  logic [ FLIT_SLOTS-1:0] keep;
-  logic                   blocked;
-  logic [QCOUNT_BITS-1:0] queue_count;
-
-  assign out_load = !out_valid || payload.ready;
+  logic     [ COUNT_BITS-1:0] count;
+  logic                       out_valid;
+  payload_t                   out_payload;
+  logic                       emit;
+  logic     [   POP_BITS-1:0] pop_count;
+  logic                       blocked;
+  logic     [QCOUNT_BITS-1:0] queue_count;
 
   jj_tx_packer_gate #(
       .CLASSES   (CLASSES),
@@ -159,56 +161,36 @@ module jj_tx_packer
   ) u_gate (
       .clk          (clk),
       .rst          (flush),
-      .write        (write),
+      .commit       (commit),
+      .commit_count (commit_count),
       .tail         (tail),
       .start_valid  (start_valid),
       .start_offset (start_offset),
       .start_class  (start_class),
       .start_credits(start_credits),
-      .head         (head),
-      .count        (count),
       .boundary     (boundary),
       .beat_waiting (beat_waiting),
+      .room         (room),
+      .head         (head),
+      .count        (count),
+      .window       (window),
       .avail        (credit.avail),
       .consume      (credit.consume),
-      .out_load     (out_load),
+      .out_valid    (out_valid),
+      .out_ready    (payload.ready),
+      .out_payload  (out_payload),
       .emit         (emit),
       .pop_count    (pop_count),
-      .keep         (keep),
       .blocked      (blocked),
       .queue_count  (queue_count)
   );
-
-  for (genvar c = 0; c < CLASSES; c++) begin : g_credits
-    assign tx_credits[c*CREDIT_BITS+:CREDIT_BITS] = credit.avail[c];
-  end
-
-  // ==========================================================================
-  // Payload output register
-  // ==========================================================================
-
-  payload_t out_payload;
 
   assign payload.valid   = out_valid;
   assign payload.payload = out_payload;
   assign slots_held      = beat_held || count != '0 || out_valid;
 
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      out_valid <= 1'b0;
-    end else if (emit) begin
-      out_valid <= 1'b1;
-    end else if (payload.ready) begin
-      out_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      for (int k = 0; k < FLIT_SLOTS; k++) begin
-        out_payload[k*SLOT_BITS+:SLOT_BITS] <= keep[k] ? window[k*SLOT_BITS+:SLOT_BITS] : '0;
-      end
-    end
+  for (genvar c = 0; c < CLASSES; c++) begin : g_credits
+    assign tx_credits[c*CREDIT_BITS+:CREDIT_BITS] = credit.avail[c];
   end
 
 endmodule

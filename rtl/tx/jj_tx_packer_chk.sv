@@ -26,6 +26,8 @@ module jj_tx_packer_chk
     input logic                                       slots_held,
     input logic                                       write,
     input logic     [           4:0]                  write_count,
+    input logic                                       commit,
+    input logic     [           4:0]                  commit_count,
     input logic                                       room,
     input logic     [           6:0]                  count,
     input logic     [           4:0]                  queue_count,
@@ -80,9 +82,16 @@ module jj_tx_packer_chk
   write_within_room :
   assert property (disable iff (rst) write |-> room && write_count <= 5'd16);
 
+  commit_after_write :
+  assert property (disable iff (rst || link_down) commit |-> $past(
+      write
+  ) && commit_count == $past(
+      write_count
+  ));
+
   count_update :
   assert property (disable iff (rst || link_down) 1'b1 |=> count == $past(
-      count + (write ? 7'(write_count) : 7'd0) - 7'(pop_count)
+      count + (commit ? 7'(commit_count) : 7'd0) - 7'(pop_count)
   ));
 
   pop_within_fifo :
@@ -119,30 +128,32 @@ endmodule
 bind jj_tx_packer jj_tx_packer_chk #(
     .CLASSES(CLASSES)
 ) u_jj_tx_packer_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .link_active(link_active),
-    .link_down  (link_down),
-    .tx_tkeep   (tx_tkeep),
-    .tx_tsop    (tx_tsop),
-    .tx_tdata   (tx_tdata),
-    .tx_tvalid  (tx_tvalid),
-    .tx_tready  (tx_tready),
-    .avail      (credit.avail),
-    .consume    (credit.consume),
-    .out_valid  (out_valid),
-    .out_ready  (payload.ready),
-    .out_payload(out_payload),
-    .fatal      (desc_error || frame_error),
-    .beat_held  (beat_held),
-    .slots_held (slots_held),
-    .write      (write),
-    .write_count(write_count),
-    .room       (room),
-    .count      (count),
-    .queue_count(queue_count),
-    .boundary   (boundary),
-    .emit       (emit),
-    .pop_count  (pop_count),
-    .blocked    (blocked)
+    .clk         (clk),
+    .rst         (rst),
+    .link_active (link_active),
+    .link_down   (link_down),
+    .tx_tkeep    (tx_tkeep),
+    .tx_tsop     (tx_tsop),
+    .tx_tdata    (tx_tdata),
+    .tx_tvalid   (tx_tvalid),
+    .tx_tready   (tx_tready),
+    .avail       (credit.avail),
+    .consume     (credit.consume),
+    .out_valid   (out_valid),
+    .out_ready   (payload.ready),
+    .out_payload (out_payload),
+    .fatal       (desc_error || frame_error),
+    .beat_held   (beat_held),
+    .slots_held  (slots_held),
+    .write       (write),
+    .write_count (write_count),
+    .commit      (commit),
+    .commit_count(commit_count),
+    .room        (room),
+    .count       (count),
+    .queue_count (queue_count),
+    .boundary    (boundary),
+    .emit        (emit),
+    .pop_count   (pop_count),
+    .blocked     (blocked)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// jj_tx_packer_gate.sv : TX packet start queue, credit gate and close rule
+// jj_tx_packer_gate.sv : TX start queue, credit gate and flit assembly
 // ============================================================================
 
 module jj_tx_packer_gate
@@ -15,29 +15,35 @@ module jj_tx_packer_gate
     input logic clk,
     input logic rst,
 
-    // Packet starts of the slots written to the FIFO
-    input logic                                            write,
-    input logic [    PTR_BITS-1:0]                         tail,
-    input logic [PARSE_STARTS-1:0]                         start_valid,
-    input logic [PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
-    input logic [PARSE_STARTS-1:0][                   1:0] start_class,
-    input logic [PARSE_STARTS-1:0][                   6:0] start_credits,
+    // Committed beat and its packet starts
+    input logic                                                    commit,
+    input logic [$clog2(BEAT_SLOTS+1)-1:0]                         commit_count,
+    input logic [            PTR_BITS-1:0]                         tail,
+    input logic [        PARSE_STARTS-1:0]                         start_valid,
+    input logic [        PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
+    input logic [        PARSE_STARTS-1:0][                   1:0] start_class,
+    input logic [        PARSE_STARTS-1:0][                   6:0] start_credits,
+    input logic                                                    boundary,
+    input logic                                                    beat_waiting,
 
-    // Slot FIFO and parser state
-    input logic [            PTR_BITS-1:0] head,
-    input logic [$clog2(FIFO_SLOTS+1)-1:0] count,
-    input logic                            boundary,
-    input logic                            beat_waiting,
+    // Slot FIFO head
+    output logic                             room,
+    output logic  [            PTR_BITS-1:0] head,
+    output logic  [$clog2(FIFO_SLOTS+1)-1:0] count,
+    input  beat_t                            window,
 
     // Credits
     input  logic [CLASSES-1:0][CREDIT_BITS-1:0] avail,
     output logic [CLASSES-1:0][            8:0] consume,
 
-    // Flit close
-    input  logic                             out_load,
+    // Flit payload
+    output logic     out_valid,
+    input  logic     out_ready,
+    output payload_t out_payload,
+
+    // Gate result
     output logic                             emit,
     output logic [ $clog2(FLIT_SLOTS+1)-1:0] pop_count,
-    output logic [           FLIT_SLOTS-1:0] keep,
     output logic                             blocked,
     output logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
@@ -47,12 +53,15 @@ module jj_tx_packer_gate
   // ==========================================================================
 
   localparam int unsigned POS_BITS = $clog2(FLIT_SLOTS + 1);
+  localparam int unsigned COUNT_BITS = $clog2(FIFO_SLOTS + 1);
   localparam int unsigned QCOUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned PKT_CREDIT_BITS = 7;
   localparam int unsigned CONSUME_BITS = 9;
+  localparam int unsigned NEED_BITS = CREDIT_BITS + 1;
 
   typedef logic [PTR_BITS-1:0] ptr_t;
   typedef logic [POS_BITS-1:0] pos_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
 
   typedef struct packed {
     ptr_t                       pos;
@@ -71,8 +80,11 @@ module jj_tx_packer_gate
   logic   [WINDOW_STARTS-1:0] found;
   pos_t                       found_pos[WINDOW_STARTS];
   pos_t                       fill;
+  count_t                     grow;
 
-  assign fill = count >= ($bits(count))'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count);
+  assign fill = count >= count_t'(FLIT_SLOTS) ? pos_t'(FLIT_SLOTS) : pos_t'(count);
+  assign grow = count + (commit ? count_t'(commit_count) : '0);
+  assign room = grow <= count_t'(FIFO_SLOTS - BEAT_SLOTS);
 
   always_comb begin
     for (int j = 0; j < WINDOW_STARTS; j++) begin
@@ -87,30 +99,31 @@ module jj_tx_packer_gate
   // Credit gate
   // ==========================================================================
   // The consume register reaches the credit manager one cycle late, so its
-  // value is taken off avail for one cycle to avoid spending a credit twice.
-  // Partial sums hold the credits of the first n starts per class, and they
-  // come from registers only, so avail enters at the compares.
+  // value is added to every need for one cycle to avoid spending a credit
+  // twice. Partial sums hold the credits of the first n queued starts per
+  // class. The placed starts are always a prefix of the found ones, so the
+  // sums need no found mask, and avail enters only at the compares.
 
-  logic    [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
-  credit_t                     budget      [        CLASSES];
-  logic    [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
-  logic    [WINDOW_STARTS-1:0] fits;
-  logic    [WINDOW_STARTS-1:0] first_block;
-  pos_t                        blocked_pos;
+  logic [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
+  logic [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
+  logic [    NEED_BITS-1:0] need        [  WINDOW_STARTS] [CLASSES];
+  logic [WINDOW_STARTS-1:0] fits;
+  logic [WINDOW_STARTS-1:0] first_block;
+  pos_t                     blocked_pos;
 
   always_comb begin
     logic admit_run;
 
     for (int c = 0; c < CLASSES; c++) begin
-      budget[c]     = credit_t'(avail[c]) - credit_t'(consume_reg[c]);
       partial[0][c] = '0;
     end
     for (int n = 1; n <= WINDOW_STARTS; n++) begin
       for (int c = 0; c < CLASSES; c++) begin
         partial[n][c] = partial[n-1][c];
-        if (found[n-1] && queue[n-1].cls == 2'(c)) begin
+        if (queue[n-1].cls == 2'(c)) begin
           partial[n][c] = partial[n-1][c] + CONSUME_BITS'(queue[n-1].credits);
         end
+        need[n-1][c] = NEED_BITS'(partial[n][c]) + NEED_BITS'(consume_reg[c]);
       end
     end
 
@@ -118,8 +131,7 @@ module jj_tx_packer_gate
     for (int j = 0; j < WINDOW_STARTS; j++) begin
       fits[j] = !found[j];
       for (int c = 0; c < CLASSES; c++) begin
-        if (queue[j].cls == 2'(c) &&
-            (CREDIT_BITS + 1)'(partial[j+1][c]) <= (CREDIT_BITS + 1)'(budget[c])) begin
+        if (queue[j].cls == 2'(c) && need[j][c] <= NEED_BITS'(avail[c])) begin
           fits[j] = 1'b1;
         end
       end
@@ -142,9 +154,10 @@ module jj_tx_packer_gate
   // ==========================================================================
   // A flit closes full, or early with the pad code when its last packet is
   // complete and nothing else can join it: the next start lacks credits, or
-  // the FIFO ends at a packet boundary and the input register holds no slot.
+  // the FIFO ends at a packet boundary and no beat is on its way.
 
   logic                   close;
+  logic                   take_fill;
   logic [WINDOW_STARTS:0] pop_select;
 
   always_comb begin
@@ -153,24 +166,48 @@ module jj_tx_packer_gate
     end else begin
       close = fill == pos_t'(FLIT_SLOTS) || (fill != '0 && boundary && !beat_waiting);
     end
-    emit = close && out_load && !rst;
+    emit      = close && (!out_valid || out_ready) && !rst;
+    take_fill = emit && !blocked;
     pop_count = !emit ? '0 : blocked ? blocked_pos : fill;
 
     // Starts placed, one-hot
     for (int n = 0; n <= WINDOW_STARTS; n++) begin
       logic all_found;
       all_found = (n == 0 || found[n-1]) && (n == WINDOW_STARTS || !found[n]);
-      pop_select[n] = (n == 0 && !emit) || (emit && !blocked && all_found);
+      pop_select[n] = (n == 0 && !emit) || (take_fill && all_found);
       if (n < WINDOW_STARTS) begin
         pop_select[n] = pop_select[n] || (emit && first_block[n]);
       end
     end
+  end
 
-    for (int k = 0; k < FLIT_SLOTS; k++) begin
-      keep[k] = !blocked && pos_t'(k) < fill;
-      for (int j = 0; j < WINDOW_STARTS; j++) begin
-        keep[k] = keep[k] || (first_block[j] && pos_t'(k) < found_pos[j]);
-      end
+  // ==========================================================================
+  // Head and count
+  // ==========================================================================
+  // Each pop amount has its own sum, so the gate result only drives the
+  // final select.
+
+  ptr_t   head_next;
+  count_t count_next;
+
+  always_comb begin
+    head_next  = {PTR_BITS{!emit}} & head | {PTR_BITS{take_fill}} & (head + ptr_t'(fill));
+    count_next = {COUNT_BITS{!emit}} & grow | {COUNT_BITS{take_fill}} & (grow - count_t'(fill));
+    for (int j = 0; j < WINDOW_STARTS; j++) begin
+      logic take_start;
+      take_start = emit && first_block[j];
+      head_next  = head_next | {PTR_BITS{take_start}} & (head + ptr_t'(found_pos[j]));
+      count_next = count_next | {COUNT_BITS{take_start}} & (grow - count_t'(found_pos[j]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head  <= '0;
+      count <= '0;
+    end else begin
+      head  <= head_next;
+      count <= count_next;
     end
   end
 
@@ -199,16 +236,49 @@ module jj_tx_packer_gate
   end
 
   // ==========================================================================
+  // Payload output register
+  // ==========================================================================
+
+  logic [FLIT_SLOTS-1:0] keep;
+
+  always_comb begin
+    for (int k = 0; k < FLIT_SLOTS; k++) begin
+      keep[k] = !blocked && pos_t'(k) < fill;
+      for (int j = 0; j < WINDOW_STARTS; j++) begin
+        keep[k] = keep[k] || (first_block[j] && pos_t'(k) < found_pos[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+    end else if (emit) begin
+      out_valid <= 1'b1;
+    end else if (out_ready) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      for (int k = 0; k < FLIT_SLOTS; k++) begin
+        out_payload[k*SLOT_BITS+:SLOT_BITS] <= keep[k] ? window[k*SLOT_BITS+:SLOT_BITS] : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Start queue
   // ==========================================================================
-  // Placed starts leave the front and new starts join behind the kept ones.
-  // Each shift amount has its own candidate, so the gate result only drives
-  // the final select.
+  // Placed starts leave the front and committed starts join behind the kept
+  // ones. Each shift amount has its own candidate, so the gate result only
+  // drives the final select.
 
-  entry_t                   arrival      [PARSE_STARTS];
+  entry_t                   arrival          [PARSE_STARTS];
   logic   [QCOUNT_BITS-1:0] arrive_count;
-  entry_t                   queue_next   [ QUEUE_DEPTH];
-  logic   [QCOUNT_BITS-1:0] count_next;
+  entry_t                   queue_next       [ QUEUE_DEPTH];
+  logic   [QCOUNT_BITS-1:0] queue_count_next;
 
   always_comb begin
     arrive_count = '0;
@@ -216,17 +286,16 @@ module jj_tx_packer_gate
       arrival[i].pos     = tail + ptr_t'(start_offset[i]);
       arrival[i].cls     = start_class[i];
       arrival[i].credits = start_credits[i];
-      arrive_count       = arrive_count + QCOUNT_BITS'(write && start_valid[i]);
+      arrive_count       = arrive_count + QCOUNT_BITS'(commit && start_valid[i]);
     end
 
-    count_next = queue_count + arrive_count;
+    queue_count_next = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       queue_next[e] = '0;
     end
     for (int n = 0; n <= WINDOW_STARTS; n++) begin
-      if (pop_select[n]) begin
-        count_next = queue_count + arrive_count - QCOUNT_BITS'(n);
-      end
+      queue_count_next = queue_count_next |
+          ({QCOUNT_BITS{pop_select[n]}} & (queue_count + arrive_count - QCOUNT_BITS'(n)));
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         entry_t                   candidate;
         logic   [QCOUNT_BITS-1:0] source;
@@ -249,7 +318,7 @@ module jj_tx_packer_gate
     if (rst) begin
       queue_count <= '0;
     end else begin
-      queue_count <= count_next;
+      queue_count <= queue_count_next;
     end
   end
 

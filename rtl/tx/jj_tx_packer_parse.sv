@@ -20,18 +20,20 @@ module jj_tx_packer_parse
     input  logic                  tx_tvalid,
     output logic                  tx_tready,
 
-    // Slot FIFO write
+    // Slot FIFO write, ahead of the framing check
     input  logic                             room,
     output logic                             write,
     output beat_t                            write_beat,
     output logic  [  $clog2(BEAT_SLOTS)-1:0] write_offset,
     output logic  [$clog2(BEAT_SLOTS+1)-1:0] write_count,
 
-    // Packet starts of the written slots, first to last
-    output logic [PARSE_STARTS-1:0]                         start_valid,
-    output logic [PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
-    output logic [PARSE_STARTS-1:0][                   1:0] start_class,
-    output logic [PARSE_STARTS-1:0][                   6:0] start_credits,
+    // Beat that passed the framing check, one cycle after its write
+    output logic                                                    commit,
+    output logic [$clog2(BEAT_SLOTS+1)-1:0]                         commit_count,
+    output logic [        PARSE_STARTS-1:0]                         start_valid,
+    output logic [        PARSE_STARTS-1:0][$clog2(BEAT_SLOTS)-1:0] start_offset,
+    output logic [        PARSE_STARTS-1:0][                   1:0] start_class,
+    output logic [        PARSE_STARTS-1:0][                   6:0] start_credits,
 
     // Parser state for the close rule and the power manager
     output logic boundary,
@@ -71,9 +73,8 @@ module jj_tx_packer_parse
   assign fatal        = desc_error || frame_error;
   assign in_take      = in_valid && room;
   assign tx_tready    = !rst && link_active && !fatal && (!in_valid || room);
-  assign beat_waiting = in_valid && in_keep[0];
-  assign beat_held    = in_valid && |in_keep;
-  assign boundary     = remain == '0;
+  assign beat_waiting = in_valid && in_keep[0] || commit && commit_count != '0;
+  assign beat_held    = in_valid && |in_keep || commit && commit_count != '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -222,10 +223,14 @@ module jj_tx_packer_parse
   logic beat_fault;
 
   assign beat_fault   = !beat_drop && (frame_fault || desc_fault);
-  assign write        = in_take && !fatal && !beat_drop && !beat_fault;
   assign write_beat   = in_data;
   assign write_offset = low[INDEX_BITS-1:0];
   assign write_count  = beat_drop ? '0 : write_end - low;
+
+  // The slots are written before the framing check ends, and only the
+  // commit a cycle later counts them. A faulty beat stops the packer until
+  // the next flush, so its slots are never read.
+  assign write        = in_take && !fatal && !beat_drop;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -242,6 +247,35 @@ module jj_tx_packer_parse
         remain  <= remain_next;
       end
     end
+  end
+
+  // ==========================================================================
+  // Commit register
+  // ==========================================================================
+  // The boundary flag follows remain one cycle late, in step with the
+  // committed slots.
+
+  logic [PARSE_STARTS-1:0]                 found_valid;
+  logic [PARSE_STARTS-1:0][INDEX_BITS-1:0] found_offset;
+  logic [PARSE_STARTS-1:0][           1:0] found_class;
+  logic [PARSE_STARTS-1:0][           6:0] found_credits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      commit   <= 1'b0;
+      boundary <= 1'b1;
+    end else begin
+      commit   <= write && !beat_fault;
+      boundary <= remain == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_count  <= write_count;
+    start_valid   <= found_valid;
+    start_offset  <= found_offset;
+    start_class   <= found_class;
+    start_credits <= found_credits;
   end
 
   // ==========================================================================
@@ -293,15 +327,15 @@ module jj_tx_packer_parse
     end
 
     for (int j = 0; j < PARSE_STARTS; j++) begin
-      start_valid[j]   = |rank_hit[j];
-      start_offset[j]  = '0;
-      start_class[j]   = '0;
-      start_credits[j] = '0;
+      found_valid[j]   = |rank_hit[j];
+      found_offset[j]  = '0;
+      found_class[j]   = '0;
+      found_credits[j] = '0;
       for (int s = 0; s < BEAT_SLOTS; s++) begin
         if (rank_hit[j][s]) begin
-          start_offset[j]  = start_offset[j] | (INDEX_BITS'(s) - low[INDEX_BITS-1:0]);
-          start_class[j]   = start_class[j] | in_desc[s].cls;
-          start_credits[j] = start_credits[j] | desc_credits(in_desc[s].len_m1);
+          found_offset[j]  = found_offset[j] | (INDEX_BITS'(s) - low[INDEX_BITS-1:0]);
+          found_class[j]   = found_class[j] | in_desc[s].cls;
+          found_credits[j] = found_credits[j] | desc_credits(in_desc[s].len_m1);
         end
       end
     end

@@ -10,18 +10,20 @@ module jj_tx_slot_fifo
     input logic clk,
     input logic rst,
 
-    // Write side, slots in bank order from bank tail mod BEAT_SLOTS
+    // Write side, slots in bank order from bank write_bank
     input  logic                             write,
     input  beat_t                            write_data,
     input  logic  [$clog2(BEAT_SLOTS+1)-1:0] write_count,
-    output logic                             room,
-    output logic  [  $clog2(FIFO_SLOTS)-1:0] tail,
+    output logic  [  $clog2(BEAT_SLOTS)-1:0] write_bank,
+
+    // Slots of the last write that passed the framing check
+    input  logic                            commit,
+    input  logic [$clog2(BEAT_SLOTS+1)-1:0] commit_count,
+    output logic [  $clog2(FIFO_SLOTS)-1:0] tail,
 
     // Read side, the row at the head in every bank
-    input  logic  [$clog2(FLIT_SLOTS+1)-1:0] pop_count,
-    output beat_t                            read_data,
-    output logic  [  $clog2(FIFO_SLOTS)-1:0] head,
-    output logic  [$clog2(FIFO_SLOTS+1)-1:0] count
+    input  logic  [$clog2(FIFO_SLOTS)-1:0] head,
+    output beat_t                          read_data
 );
 
   // ==========================================================================
@@ -33,7 +35,6 @@ module jj_tx_slot_fifo
   localparam int unsigned BANK_BITS = $clog2(BANKS);
   localparam int unsigned ROW_BITS = $clog2(ROWS);
   localparam int unsigned PTR_BITS = $clog2(FIFO_SLOTS);
-  localparam int unsigned COUNT_BITS = $clog2(FIFO_SLOTS + 1);
   localparam int unsigned WRITE_BITS = $clog2(BEAT_SLOTS + 1);
 
   typedef logic [BANK_BITS-1:0] bank_t;
@@ -42,23 +43,21 @@ module jj_tx_slot_fifo
   slot_t store[BANKS][ROWS];
 
   // ==========================================================================
-  // Pointers and count
+  // Tail
   // ==========================================================================
+  // A write lands behind the slots committed so far, including the commit
+  // of this cycle.
 
-  logic [COUNT_BITS-1:0] push;
+  logic [PTR_BITS-1:0] write_base;
 
-  assign push = write ? COUNT_BITS'(write_count) : '0;
-  assign room = count <= COUNT_BITS'(FIFO_SLOTS - BEAT_SLOTS);
+  assign write_base = tail + (commit ? PTR_BITS'(commit_count) : '0);
+  assign write_bank = write_base[BANK_BITS-1:0];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
+      tail <= '0;
     end else begin
-      head  <= head + PTR_BITS'(pop_count);
-      tail  <= tail + PTR_BITS'(push);
-      count <= count + push - COUNT_BITS'(pop_count);
+      tail <= write_base;
     end
   end
 
@@ -74,9 +73,10 @@ module jj_tx_slot_fifo
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_t offset;
-      offset        = bank_t'(b) - tail[BANK_BITS-1:0];
+      offset = bank_t'(b) - write_base[BANK_BITS-1:0];
       bank_write[b] = write && WRITE_BITS'(offset) < write_count;
-      write_row[b]  = tail[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < tail[BANK_BITS-1:0]);
+      write_row[b]  = write_base[PTR_BITS-1:BANK_BITS] +
+          row_t'(bank_t'(b) < write_base[BANK_BITS-1:0]);
     end
   end
 

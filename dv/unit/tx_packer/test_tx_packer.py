@@ -356,7 +356,7 @@ async def light_load_latency(dut):
         while not bench.prev_valid:
             await bench.step()
             assert bench.cycle - accepted <= 6, "packet did not leave"
-        assert bench.cycle - accepted == 3, f"payload valid {bench.cycle - accepted} cycles after the beat"
+        assert bench.cycle - accepted == 4, f"payload valid {bench.cycle - accepted} cycles after the beat"
         for _ in range(3):
             await bench.step()
     assert len(bench.received) == 3
