@@ -44,8 +44,6 @@ module jj_tx_packer
   localparam int unsigned COUNT_BITS = $clog2(FIFO_SLOTS + 1);
   localparam int unsigned INDEX_BITS = $clog2(BEAT_SLOTS);
   localparam int unsigned WRITE_BITS = $clog2(BEAT_SLOTS + 1);
-  localparam int unsigned POP_BITS = $clog2(FLIT_SLOTS + 1);
-  localparam int unsigned QCOUNT_BITS = $clog2(FIFO_SLOTS / PKT_SLOTS_MIN + 1);
 
   logic flush;
 
@@ -147,13 +145,9 @@ module jj_tx_packer
   // Credit gate and flit assembly
   // ==========================================================================
 
-  logic     [ COUNT_BITS-1:0] count;
-  logic                       out_valid;
-  payload_t                   out_payload;
-  logic                       emit;
-  logic     [   POP_BITS-1:0] pop_count;
-  logic                       blocked;
-  logic     [QCOUNT_BITS-1:0] queue_count;
+  logic     [COUNT_BITS-1:0] count;
+  logic                      out_valid;
+  payload_t                  out_payload;
 
   jj_tx_packer_gate #(
       .CLASSES   (CLASSES),
@@ -178,11 +172,7 @@ module jj_tx_packer
       .consume      (credit.consume),
       .out_valid    (out_valid),
       .out_ready    (payload.ready),
-      .out_payload  (out_payload),
-      .emit         (emit),
-      .pop_count    (pop_count),
-      .blocked      (blocked),
-      .queue_count  (queue_count)
+      .out_payload  (out_payload)
   );
 
   assign payload.valid   = out_valid;

@@ -151,9 +151,9 @@ bind jj_tx_packer jj_tx_packer_chk #(
     .commit_count(commit_count),
     .room        (room),
     .count       (count),
-    .queue_count (queue_count),
+    .queue_count (u_gate.queue_count),
     .boundary    (boundary),
-    .emit        (emit),
-    .pop_count   (pop_count),
-    .blocked     (blocked)
+    .emit        (u_gate.emit),
+    .pop_count   (u_gate.pop_count),
+    .blocked     (u_gate.blocked)
 );

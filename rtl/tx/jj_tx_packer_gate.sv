@@ -39,13 +39,7 @@ module jj_tx_packer_gate
     // Flit payload
     output logic     out_valid,
     input  logic     out_ready,
-    output payload_t out_payload,
-
-    // Gate result
-    output logic                             emit,
-    output logic [ $clog2(FLIT_SLOTS+1)-1:0] pop_count,
-    output logic                             blocked,
-    output logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
+    output payload_t out_payload
 );
 
   // ==========================================================================
@@ -69,7 +63,11 @@ module jj_tx_packer_gate
     logic [PKT_CREDIT_BITS-1:0] credits;
   } entry_t;
 
-  entry_t                     queue    [  QUEUE_DEPTH];
+  entry_t                     queue       [  QUEUE_DEPTH];
+  logic   [  QCOUNT_BITS-1:0] queue_count;
+  logic                       emit;
+  logic                       blocked;
+  pos_t                       pop_count;
 
   // ==========================================================================
   // Packet starts in the flit window
@@ -78,7 +76,7 @@ module jj_tx_packer_gate
   // head is also within the fill.
 
   logic   [WINDOW_STARTS-1:0] found;
-  pos_t                       found_pos[WINDOW_STARTS];
+  pos_t                       found_pos   [WINDOW_STARTS];
   pos_t                       fill;
   count_t                     grow;
 
@@ -98,18 +96,33 @@ module jj_tx_packer_gate
   // ==========================================================================
   // Credit gate
   // ==========================================================================
-  // The consume register reaches the credit manager one cycle late, so its
-  // value is added to every need for one cycle to avoid spending a credit
-  // twice. Partial sums hold the credits of the first n queued starts per
-  // class. The placed starts are always a prefix of the found ones, so the
-  // sums need no found mask, and avail enters only at the compares.
+  // avail is registered on entry, so the gate runs from registers alone.
+  // The registered value lacks the consume of the last two cycles, and both
+  // are added to every need, so a credit is never spent twice and a return
+  // is used one cycle later. Partial sums hold the credits of the first n
+  // queued starts per class. The placed starts are always a prefix of the
+  // found ones, so the sums need no found mask.
 
-  logic [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
-  logic [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
-  logic [    NEED_BITS-1:0] need        [  WINDOW_STARTS] [CLASSES];
-  logic [WINDOW_STARTS-1:0] fits;
-  logic [WINDOW_STARTS-1:0] first_block;
-  pos_t                     blocked_pos;
+  credit_t                     avail_seen  [        CLASSES];
+  logic    [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
+  logic    [ CONSUME_BITS-1:0] consume_last[        CLASSES];
+  logic    [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
+  logic    [    NEED_BITS-1:0] need        [  WINDOW_STARTS] [CLASSES];
+  logic    [WINDOW_STARTS-1:0] fits;
+  logic    [WINDOW_STARTS-1:0] first_block;
+  pos_t                        blocked_pos;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (rst) begin
+        avail_seen[c]   <= '0;
+        consume_last[c] <= '0;
+      end else begin
+        avail_seen[c]   <= avail[c];
+        consume_last[c] <= consume_reg[c];
+      end
+    end
+  end
 
   always_comb begin
     logic admit_run;
@@ -123,7 +136,8 @@ module jj_tx_packer_gate
         if (queue[n-1].cls == 2'(c)) begin
           partial[n][c] = partial[n-1][c] + CONSUME_BITS'(queue[n-1].credits);
         end
-        need[n-1][c] = NEED_BITS'(partial[n][c]) + NEED_BITS'(consume_reg[c]);
+        need[n-1][c] = NEED_BITS'(partial[n][c]) + NEED_BITS'(consume_reg[c]) +
+            NEED_BITS'(consume_last[c]);
       end
     end
 
@@ -131,7 +145,7 @@ module jj_tx_packer_gate
     for (int j = 0; j < WINDOW_STARTS; j++) begin
       fits[j] = !found[j];
       for (int c = 0; c < CLASSES; c++) begin
-        if (queue[j].cls == 2'(c) && need[j][c] <= NEED_BITS'(avail[c])) begin
+        if (queue[j].cls == 2'(c) && need[j][c] <= NEED_BITS'(avail_seen[c])) begin
           fits[j] = 1'b1;
         end
       end
