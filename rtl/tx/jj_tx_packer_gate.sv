@@ -51,7 +51,7 @@ module jj_tx_packer_gate
   localparam int unsigned QCOUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned PKT_CREDIT_BITS = 7;
   localparam int unsigned CONSUME_BITS = 9;
-  localparam int unsigned NEED_BITS = CREDIT_BITS + 1;
+  localparam int unsigned BUDGET_BITS = CREDIT_BITS + 2;
 
   typedef logic [PTR_BITS-1:0] ptr_t;
   typedef logic [POS_BITS-1:0] pos_t;
@@ -96,56 +96,43 @@ module jj_tx_packer_gate
   // ==========================================================================
   // Credit gate
   // ==========================================================================
-  // avail is registered on entry, so the gate runs from registers alone.
-  // The registered value lacks the consume of the last two cycles, and both
-  // are added to every need, so a credit is never spent twice and a return
-  // is used one cycle later. Partial sums hold the credits of the first n
-  // queued starts per class. The placed starts are always a prefix of the
-  // found ones, so the sums need no found mask.
+  // The budget register holds avail of the last cycle less the consume of
+  // the last cycle and of this one, because the credit manager subtracts a
+  // consume one cycle after it leaves. A credit is therefore never spent
+  // twice, and a return is used one cycle later. The gate then runs from
+  // registers alone. The placed starts are always a prefix of the found
+  // ones, so the partial sums need no found mask.
 
-  credit_t                     avail_seen  [        CLASSES];
-  logic    [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
-  logic    [ CONSUME_BITS-1:0] consume_last[        CLASSES];
-  logic    [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
-  logic    [    NEED_BITS-1:0] need        [  WINDOW_STARTS] [CLASSES];
-  logic    [WINDOW_STARTS-1:0] fits;
-  logic    [WINDOW_STARTS-1:0] first_block;
-  pos_t                        blocked_pos;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CLASSES; c++) begin
-      if (rst) begin
-        avail_seen[c]   <= '0;
-        consume_last[c] <= '0;
-      end else begin
-        avail_seen[c]   <= avail[c];
-        consume_last[c] <= consume_reg[c];
-      end
-    end
-  end
+  logic [  BUDGET_BITS-1:0] budget      [        CLASSES];
+  logic [ CONSUME_BITS-1:0] consume_reg [        CLASSES];
+  logic [ CONSUME_BITS-1:0] consume_next[        CLASSES];
+  logic [ CONSUME_BITS-1:0] partial     [WINDOW_STARTS+1] [CLASSES];
+  logic [WINDOW_STARTS-1:0] fits;
+  logic [WINDOW_STARTS-1:0] first_block;
+  pos_t                     blocked_pos;
 
   always_comb begin
     logic admit_run;
 
+    // Credits of the first n starts per class, as a balanced sum
     for (int c = 0; c < CLASSES; c++) begin
-      partial[0][c] = '0;
-    end
-    for (int n = 1; n <= WINDOW_STARTS; n++) begin
-      for (int c = 0; c < CLASSES; c++) begin
-        partial[n][c] = partial[n-1][c];
-        if (queue[n-1].cls == 2'(c)) begin
-          partial[n][c] = partial[n-1][c] + CONSUME_BITS'(queue[n-1].credits);
-        end
-        need[n-1][c] = NEED_BITS'(partial[n][c]) + NEED_BITS'(consume_reg[c]) +
-            NEED_BITS'(consume_last[c]);
+      logic [CONSUME_BITS-1:0] own[WINDOW_STARTS];
+      for (int j = 0; j < WINDOW_STARTS; j++) begin
+        own[j] = queue[j].cls == 2'(c) ? CONSUME_BITS'(queue[j].credits) : '0;
       end
+      partial[0][c] = '0;
+      partial[1][c] = own[0];
+      partial[2][c] = own[0] + own[1];
+      partial[3][c] = partial[2][c] + own[2];
+      partial[4][c] = partial[2][c] + (own[2] + own[3]);
     end
 
     // Each start needs its own credits plus those of earlier starts of its class
     for (int j = 0; j < WINDOW_STARTS; j++) begin
       fits[j] = !found[j];
       for (int c = 0; c < CLASSES; c++) begin
-        if (queue[j].cls == 2'(c) && need[j][c] <= NEED_BITS'(avail_seen[c])) begin
+        if (queue[j].cls == 2'(c) && !budget[c][BUDGET_BITS-1] &&
+            BUDGET_BITS'(partial[j+1][c]) <= budget[c]) begin
           fits[j] = 1'b1;
         end
       end
@@ -226,20 +213,27 @@ module jj_tx_packer_gate
   end
 
   // ==========================================================================
-  // Credit consume register
+  // Credit consume and budget registers
   // ==========================================================================
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      consume_next[c] = '0;
+      for (int n = 1; n <= WINDOW_STARTS; n++) begin
+        consume_next[c] = consume_next[c] | (pop_select[n] ? partial[n][c] : '0);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLASSES; c++) begin
       if (rst) begin
         consume_reg[c] <= '0;
+        budget[c]      <= '0;
       end else begin
-        consume_reg[c] <= '0;
-        for (int n = 1; n <= WINDOW_STARTS; n++) begin
-          if (pop_select[n]) begin
-            consume_reg[c] <= partial[n][c];
-          end
-        end
+        consume_reg[c] <= consume_next[c];
+        budget[c] <= BUDGET_BITS'(avail[c]) - BUDGET_BITS'(consume_reg[c]) -
+            BUDGET_BITS'(consume_next[c]);
       end
     end
   end
