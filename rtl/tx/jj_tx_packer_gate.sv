@@ -216,11 +216,19 @@ module jj_tx_packer_gate
   // Credit consume and budget registers
   // ==========================================================================
 
+  // Each number of placed starts has its own budget, so the gate result
+  // only drives the final select
+  logic [BUDGET_BITS-1:0] budget_next[CLASSES];
+
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       consume_next[c] = '0;
-      for (int n = 1; n <= WINDOW_STARTS; n++) begin
+      budget_next[c]  = '0;
+      for (int n = 0; n <= WINDOW_STARTS; n++) begin
+        logic [BUDGET_BITS-1:0] spent;
+        spent           = BUDGET_BITS'(consume_reg[c]) + BUDGET_BITS'(partial[n][c]);
         consume_next[c] = consume_next[c] | (pop_select[n] ? partial[n][c] : '0);
+        budget_next[c]  = budget_next[c] | (pop_select[n] ? BUDGET_BITS'(avail[c]) - spent : '0);
       end
     end
   end
@@ -232,8 +240,7 @@ module jj_tx_packer_gate
         budget[c]      <= '0;
       end else begin
         consume_reg[c] <= consume_next[c];
-        budget[c] <= BUDGET_BITS'(avail[c]) - BUDGET_BITS'(consume_reg[c]) -
-            BUDGET_BITS'(consume_next[c]);
+        budget[c]      <= budget_next[c];
       end
     end
   end
