@@ -80,13 +80,14 @@ The shared definitions are the package ``jj_pkg`` (flit geometry, header and mes
 3.1 Transmit
 ------------
 
-The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 9 cycles, or 10 when the PHY skips a strobe, against the limit of 12.
+The transmit stages are listed in the table below, with the cycles that each adds to the latency from an accepted TX beat to its lane word at x16. The total is 10 cycles, or 11 when the PHY skips a strobe, against the limit of 12.
 
 ===============  =================================================  ======
 Unit             Stage                                              Cycles
 ===============  =================================================  ======
 Packer           Stream input register                              1
-Packer           Descriptor parse, slot FIFO and start queue write  1
+Packer           Descriptor parse, slot FIFO write                  1
+Packer           Commit register, start queue write                 1
 Packer           Credit gate, close rule, payload output register   1
 Flit builder     New or replay select, sequence number, replay      1
                  write
@@ -95,10 +96,10 @@ Flit builder     RS encoder                                         1
 Lane transmit    Lane FIFO, passed through when empty               0
 Lane transmit    Late stamp, striping, scrambling, PHY register     1
 Lane transmit    Wait for the strobe, at most                       1
-Total                                                               10
+Total                                                               11
 ===============  =================================================  ======
 
-The packer's slot FIFO holds 64 slots in 16 banks of 4 rows, and slot n of the stream is placed in bank n mod 16. A rotator turns each beat so that its first kept slot meets the bank of the tail, and a second rotator turns the 16 banks at the head into flit slot order. The parser also queues the FIFO position, class and credits of every packet start. The credit gate therefore reads the first four starts from the front of that queue and never searches the slot FIFO, and the slot data is read only for the payload output register.
+The packer's slot FIFO holds 64 slots in 16 banks of 4 rows, and slot n of the stream is placed in bank n mod 16. A rotator turns each beat so that its first kept slot meets the bank of the tail, and a second rotator turns the 16 banks at the head into flit slot order. A beat is written to the FIFO in the cycle of its framing check, and the slots count only from the commit register one cycle later, so the check never gates the FIFO write. A faulty beat is never committed, and the packer accepts nothing more until the next link-down or core reset. The parser also queues the FIFO position, class and credits of every packet start at the commit. The credit gate therefore reads the first four starts from the front of that queue and never searches the slot FIFO, and the slot data is read only for the payload output register. The gate compares the starts against a registered budget per class (avail of the cycle before, less the consume of that cycle and of the current one), so a credit return is used one cycle after it shows on tx_credits.
 
 The flit builder takes a flit in cycle T and presents it to lane transmit in cycle T+5, and its pipeline never stalls. It issues flits against a count of free entries in the 8-flit lane FIFO, spending one when it takes a flit and regaining one when lane transmit pops, so a taken flit never waits inside the CRC pipeline. A replay offer always wins the take over a new payload.
 

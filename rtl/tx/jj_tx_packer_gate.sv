@@ -215,9 +215,9 @@ module jj_tx_packer_gate
   // ==========================================================================
   // Credit consume and budget registers
   // ==========================================================================
+  // Each number of placed starts has its own budget, so the gate result only
+  // drives the final select.
 
-  // Each number of placed starts has its own budget, so the gate result
-  // only drives the final select
   logic [BUDGET_BITS-1:0] budget_next[CLASSES];
 
   always_comb begin
