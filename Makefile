@@ -79,6 +79,8 @@ measure:
 # smallest first
 SYNTH_RUNS ?= jj_credit_mgr.16-256-4 jj_msg_sched.16-256-4 jj_retry_ctrl.16-256-4 \
               jj_power_mgr.16-256-4 jj_regs.16-256-4 jj_rx_unpack.16-256-4 \
+              jj_tx_packer_parse.16-256-4 jj_tx_packer_gate.16-256-4 \
+              jj_tx_slot_rotate.16-256-4 jj_tx_slot_fifo.16-256-4 \
               jj_tx_packer.16-256-4 jj_rx_check.16-256-4 jj_replay_buf.16-256-4 \
               jj_reorder_buf.16-256-4 jj_crc_pipe.16-256-4 jj_fec_dec.16-256-4 \
               jj_lane_tx.16-256-4 jj_flit_builder.16-256-4 jj_lane_rx.16-256-4
