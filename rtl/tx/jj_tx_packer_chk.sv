@@ -22,12 +22,19 @@ module jj_tx_packer_chk
     input logic                                       out_ready,
     input payload_t                                   out_payload,
     input logic                                       fatal,
+    input logic                                       beat_held,
+    input logic                                       slots_held,
+    input logic                                       write,
+    input logic     [           4:0]                  write_count,
+    input logic                                       commit,
+    input logic     [           4:0]                  commit_count,
+    input logic                                       room,
     input logic     [           6:0]                  count,
-    input logic     [FLIT_SLOTS-1:0]                  window_start,
-    input logic     [           4:0]                  window_fill,
+    input logic     [           4:0]                  queue_count,
+    input logic                                       boundary,
     input logic                                       emit,
-    input logic     [           4:0]                  eligible,
-    input logic                                       ends_packet
+    input logic     [           3:0]                  pop_count,
+    input logic                                       blocked
 );
 
   default clocking @(posedge clk);
@@ -65,22 +72,50 @@ module jj_tx_packer_chk
   payload_known :
   assert property (disable iff (rst) out_valid |-> !$isunknown(out_payload[DESC_BITS-1:0]));
 
+  emit_with_room :
+  assert property (disable iff (rst || link_down) emit |-> !out_valid || out_ready);
+
   // Slot FIFO
   fifo_bound :
   assert property (disable iff (rst) count <= 7'd64);
 
-  window_starts_bound :
-  assert property (disable iff (rst) $countones(window_start) <= 4);
+  write_within_room :
+  assert property (disable iff (rst) write |-> room && write_count <= 5'd16);
 
-  window_within_fifo :
-  assert property (disable iff (rst) 7'(window_fill) <= count && window_fill <= 5'd15);
+  commit_after_write :
+  assert property (disable iff (rst || link_down) commit |-> $past(
+      write
+  ) && commit_count == $past(
+      write_count
+  ));
 
-  pop_within_fill :
-  assert property (disable iff (rst) emit |-> 7'(eligible) <= count && eligible != '0);
+  count_update :
+  assert property (disable iff (rst || link_down) 1'b1 |=> count == $past(
+      count + (commit ? 7'(commit_count) : 7'd0) - 7'(pop_count)
+  ));
+
+  pop_within_fifo :
+  assert property (disable iff (rst) 7'(pop_count) <= count);
+
+  pop_only_at_emit :
+  assert property (disable iff (rst) (pop_count != '0) == emit);
+
+  // Start queue, at most one start in every four FIFO slots
+  queue_bound :
+  assert property (disable iff (rst) 7'(queue_count) * 7'd4 <= count + 7'd3);
 
   // A flit closes early only after a complete packet
   early_close_complete :
-  assert property (disable iff (rst) emit && eligible != 5'd15 |-> ends_packet);
+  assert property (disable iff (rst) emit && pop_count != 4'd15 |-> blocked || (7'(
+      pop_count
+  ) == count && boundary));
+
+  // Held slots
+  held_covers_fifo :
+  assert property (disable iff (rst) (count != '0 || out_valid || beat_held) |-> slots_held);
+
+  held_only_with_slots :
+  assert property (disable iff (rst) slots_held |-> count != '0 || out_valid || beat_held);
 
   // Credits never go negative
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
@@ -107,11 +142,18 @@ bind jj_tx_packer jj_tx_packer_chk #(
     .out_valid   (out_valid),
     .out_ready   (payload.ready),
     .out_payload (out_payload),
-    .fatal       (fatal),
+    .fatal       (desc_error || frame_error),
+    .beat_held   (beat_held),
+    .slots_held  (slots_held),
+    .write       (write),
+    .write_count (write_count),
+    .commit      (commit),
+    .commit_count(commit_count),
+    .room        (room),
     .count       (count),
-    .window_start(window_start),
-    .window_fill (window_fill),
-    .emit        (emit),
-    .eligible    (eligible),
-    .ends_packet (ends_packet)
+    .queue_count (u_gate.queue_count),
+    .boundary    (boundary),
+    .emit        (u_gate.emit),
+    .pop_count   (u_gate.pop_count),
+    .blocked     (u_gate.blocked)
 );
