@@ -34,6 +34,9 @@ rtl/rx/jj_fec_dec.sv
 rtl/rx/jj_rx_check.sv
 rtl/rx/jj_reorder_buf.sv
 rtl/rx/jj_rx_unpack.sv
+rtl/ctrl/jj_ctl_arb.sv
+rtl/ctrl/jj_width_ctl.sv
+rtl/ctrl/jj_idle_ctl.sv
 rtl/ctrl/jj_power_mgr.sv
 rtl/ctrl/jj_apb_cdc.sv
 rtl/ctrl/jj_regs.sv

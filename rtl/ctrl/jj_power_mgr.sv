@@ -17,13 +17,18 @@ module jj_power_mgr
 
     // Configuration
     input logic                       link_en,
+    input logic                       auto_width,
+    input logic                       idle_en,
     input logic [WIDTH_CODE_BITS-1:0] sw_width,
     input logic                       retrain_req,
     input logic [     RETRY_BITS-1:0] retry_timeout,
     input logic [     TIMER_BITS-1:0] train_timeout,
     input logic [     TIMER_BITS-1:0] health_timeout,
+    input logic [     TIMER_BITS-1:0] idle_time,
     input logic [     TIMER_BITS-1:0] crc_window,
     input logic [    THRESH_BITS-1:0] crc_threshold,
+    input logic [    THRESH_BITS-1:0] width_up,
+    input logic [    THRESH_BITS-1:0] width_down,
 
     // PHY
     input  logic             phy_tx_strobe,
@@ -31,11 +36,14 @@ module jj_power_mgr
     output logic [LANES-1:0] phy_tx_lane_en,
     output logic [LANES-1:0] phy_rx_lane_en,
     output logic             phy_wake_req,
+    input  logic             phy_wake_det,
 
     // Lanes
           jj_lane_ctl_if.pm             lane,
     input logic             [LANES-1:0] rx_ts_lanes,
     input logic                         rx_flit,
+    input logic                         flit_sent,
+    input logic                         wire_flit,
 
     // Peer headers, CONTROL requests and credit init
           jj_peer_if.dst   peer,
@@ -45,6 +53,15 @@ module jj_power_mgr
     // Receive errors
     input logic crc_fail,
     input logic rx_framing,
+
+    // Idle conditions and wake events
+    input logic replay_empty,
+    input logic rx_busy,
+    input logic packer_busy,
+    input logic tx_tvalid,
+    input logic tx_wake,
+    input logic return_pending,
+    input seq_t rx_ack,
 
     // Link state for the units
     output logic        link_down,
@@ -60,12 +77,19 @@ module jj_power_mgr
     output logic [     STATE_BITS-1:0] link_state,
     output logic [WIDTH_CODE_BITS-1:0] tx_width_status,
     output logic [WIDTH_CODE_BITS-1:0] rx_width_status,
+    output logic                       width_busy,
+    output seq_t                       tx_switch_seq,
+    output seq_t                       rx_switch_seq,
 
     // Interrupt and counter events
     output logic link_up_event,
     output logic link_down_event,
     output logic train_timeout_event,
-    output logic retrain_event
+    output logic retrain_event,
+    output logic width_change_event,
+    output logic width_fail_event,
+    output logic idle_enter_event,
+    output logic idle_exit_event
 );
 
   localparam int unsigned PHASE_BITS = $clog2(TS_SEQ_WORDS);
@@ -140,6 +164,16 @@ module jj_power_mgr
   logic                              rx_known;
   logic                              answer_pending;
 
+  logic                              idle_tx_quiet;
+  logic                              idle_rx_quiet;
+  logic                              idle_agree;
+  logic                              idle_sleep;
+  logic                              idle_wake;
+  logic                              wake_own;
+  logic                              wake_ready;
+  logic                              idle_hold;
+  state_e                            state_next;
+
   // ==========================================================================
   // Wire-word phase and lane flit mirror
   // ==========================================================================
@@ -150,8 +184,9 @@ module jj_power_mgr
   logic                              sequence_end;
   logic                              flits_request;
 
-  assign sequence_end  = phy_tx_strobe && phase == PHASE_BITS'(TS_SEQ_WORDS - 1);
-  assign flits_request = !training && state != STATE_DISABLED && state != STATE_SLEEP;
+  assign sequence_end = phy_tx_strobe && phase == PHASE_BITS'(TS_SEQ_WORDS - 1);
+  assign flits_request = !training && state != STATE_DISABLED && state != STATE_SLEEP &&
+      state != STATE_WAKE && !(state == STATE_IDLE_ENTRY && idle_tx_quiet);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -191,8 +226,12 @@ module jj_power_mgr
   // ==========================================================================
   // Triggers
   // ==========================================================================
+  // Retrain triggers act in INIT, ACTIVE and IDLE_ENTRY, except a lost lane,
+  // which is how a far end going to sleep looks. The health timer stops once
+  // the far lanes are quiet.
 
   logic running;
+  logic linked;
   logic ctl_peer;
   logic init_done_rx;
   logic retrain_rx;
@@ -205,71 +244,107 @@ module jj_power_mgr
   logic peer_retrain;
   logic peer_joined;
   logic train_done;
+  logic health_run;
 
   assign running           = state == STATE_INIT || state == STATE_ACTIVE;
+  assign linked            = running || state == STATE_IDLE_ENTRY;
+  assign health_run        = running || (state == STATE_IDLE_ENTRY && !idle_rx_quiet);
   assign ctl_peer          = peer.valid && msg_is_control(peer.hdr.msg);
   assign init_done_rx      = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_INIT_DONE;
   assign retrain_rx        = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
 
   assign train_timeout_hit = training && train_timeout != '0 && train_timer >= train_timeout;
-  assign health_hit        = running && health_timeout != '0 && health_timer >= health_timeout;
-  assign crc_hit           = running && crc_threshold != '0 && crc_count >= crc_threshold;
+  assign health_hit        = health_run && health_timeout != '0 && health_timer >= health_timeout;
+  assign crc_hit           = linked && crc_threshold != '0 && crc_count >= crc_threshold;
   assign lane_lost         = running && peer_flits && (peer_mask & ~phy_rx_lane_up) != '0;
   assign ts_in_flits       = peer_flits && (peer_mask & rx_ts_lanes) != '0;
 
-  assign own_retrain       = running && (retrain_req || health_hit || crc_hit || lane_lost);
-  assign peer_retrain      = running && (retrain_rx || ts_in_flits);
+  assign own_retrain       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
+  assign peer_retrain      = linked && (retrain_rx || ts_in_flits);
   assign peer_joined       = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);
   assign train_done        = final_sequence && sequence_end;
 
   // ==========================================================================
   // CONTROL requests
   // ==========================================================================
-  // One request register. The scheduler is held in reset while the lanes
-  // carry no flits, and the register is cleared only then, so a request is
-  // never withdrawn while the scheduler can stamp it.
+  // The scheduler is held in reset while the lanes carry no flits, and the
+  // request register is cleared only then, so a request is never withdrawn
+  // while the scheduler can stamp it.
 
-  logic                         req_valid;
-  ctl_type_e                    req_type;
-  logic      [CTL_ARG_BITS-1:0] req_arg;
-  logic                         req_done;
-  logic                         load_retrain;
-  logic                         load_answer;
-  logic                         load_init_done;
+  localparam int unsigned SOURCE_RETRAIN = 0;
+  localparam int unsigned SOURCE_INIT_ANSWER = 1;
+  localparam int unsigned SOURCE_INIT_DONE = 2;
+  localparam int unsigned SOURCE_WIDTH_REQ = 3;
+  localparam int unsigned SOURCE_WIDTH_GRANT = 4;
+  localparam int unsigned SOURCE_IDLE_REQ = 5;
+  localparam int unsigned SOURCE_IDLE_ACK = 6;
+  localparam int unsigned SOURCE_IDLE_NAK = 7;
+  localparam int unsigned SOURCES = 8;
+
+  logic      [     SOURCES-1:0]                   want;
+  ctl_type_e [     SOURCES-1:0]                   kind;
+  logic      [     SOURCES-1:0][CTL_ARG_BITS-1:0] arg;
+  logic      [     SOURCES-1:0]                   done;
+  logic                                           retrain_stamped;
+  logic      [CTL_ARG_BITS-1:0]                   width_req_arg;
+  logic      [CTL_ARG_BITS-1:0]                   width_grant_arg;
+  logic                                           width_req_want;
+  logic                                           width_grant_want;
+  logic                                           idle_req_want;
+  logic                                           idle_ack_want;
+  logic                                           idle_nak_want;
 
   assign sched_hold = !lane_flits && !flits_request && !final_sequence;
-  assign req_done = req_valid && ctl.req_ready;
 
-  assign load_retrain = !req_valid && state == STATE_RETRAIN && retrain_send && !training;
-  assign load_answer = !req_valid && !load_retrain && state == STATE_ACTIVE && answer_pending;
-  assign load_init_done = !req_valid && !load_retrain && !load_answer &&
-      state == STATE_INIT && peer_heard && repeat_timer == '0;
+  assign want = {
+    idle_nak_want,
+    idle_ack_want,
+    idle_req_want,
+    width_grant_want,
+    width_req_want,
+    state == STATE_INIT && peer_heard && repeat_timer == '0,
+    state == STATE_ACTIVE && answer_pending,
+    state == STATE_RETRAIN && retrain_send && !training
+  };
 
-  always_ff @(posedge clk) begin
-    if (rst || sched_hold) begin
-      req_valid <= 1'b0;
-      req_type  <= CTL_NOP;
-      req_arg   <= '0;
-    end else if (req_done) begin
-      req_valid <= 1'b0;
-    end else if (load_retrain) begin
-      req_valid <= 1'b1;
-      req_type  <= CTL_RETRAIN;
-      req_arg   <= '0;
-    end else if (load_answer) begin
-      req_valid <= 1'b1;
-      req_type  <= CTL_INIT_DONE;
-      req_arg   <= CTL_ARG_BITS'(1);
-    end else if (load_init_done) begin
-      req_valid <= 1'b1;
-      req_type  <= CTL_INIT_DONE;
-      req_arg   <= '0;
-    end
-  end
+  assign kind = {
+    CTL_IDLE_NAK,
+    CTL_IDLE_ACK,
+    CTL_IDLE_REQ,
+    CTL_WIDTH_GRANT,
+    CTL_WIDTH_REQ,
+    CTL_INIT_DONE,
+    CTL_INIT_DONE,
+    CTL_RETRAIN
+  };
+  assign arg = {
+    CTL_ARG_BITS'(0),
+    CTL_ARG_BITS'(0),
+    CTL_ARG_BITS'(0),
+    width_grant_arg,
+    width_req_arg,
+    CTL_ARG_BITS'(0),
+    CTL_ARG_BITS'(1),
+    CTL_ARG_BITS'(0)
+  };
 
-  assign ctl.req_valid = req_valid;
-  assign ctl.req_type  = req_type;
-  assign ctl.req_arg   = req_arg;
+  jj_ctl_arb #(
+      .SOURCES(SOURCES)
+  ) u_ctl_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (sched_hold),
+      .want     (want),
+      .kind     (kind),
+      .arg      (arg),
+      .done     (done),
+      .req_valid(ctl.req_valid),
+      .req_type (ctl.req_type),
+      .req_arg  (ctl.req_arg),
+      .req_ready(ctl.req_ready)
+  );
+
+  assign retrain_stamped = done[SOURCE_RETRAIN];
 
   // INIT_DONE repeat and answers
   always_ff @(posedge clk) begin
@@ -278,8 +353,8 @@ module jj_power_mgr
       init_done_seen <= 1'b0;
       answer_pending <= 1'b0;
     end else begin
-      if (req_done && req_type == CTL_INIT_DONE && req_arg == '0) begin
-        repeat_timer <= retry_timeout;
+      if (done[SOURCE_INIT_DONE]) begin
+        repeat_timer <= retry_timeout == '0 ? RETRY_BITS'(1) : retry_timeout;
       end else if (repeat_timer != '0) begin
         repeat_timer <= repeat_timer - 1'b1;
       end
@@ -288,21 +363,143 @@ module jj_power_mgr
       end
       if (init_done_rx && msg_ctl_arg(peer.hdr.msg) == '0) begin
         answer_pending <= 1'b1;
-      end else if (load_answer) begin
+      end else if (done[SOURCE_INIT_ANSWER]) begin
         answer_pending <= 1'b0;
       end
     end
   end
 
   // ==========================================================================
+  // Width changes
+  // ==========================================================================
+
+  logic [LANES-1:0] tx_returning;
+  logic [LANES-1:0] rx_returning;
+  logic width_start_ok;
+  logic width_tx_keep;
+  logic width_rx_keep;
+  logic train_fresh;
+  logic width_tx_busy;
+  logic width_rx_busy;
+  width_e rx_width_next;
+  logic start_training;
+
+  assign width_start_ok = state == STATE_ACTIVE && !training && !idle_hold;
+  assign width_tx_keep = state == STATE_ACTIVE && state_next == STATE_ACTIVE;
+  assign width_rx_keep = running && (state_next == STATE_INIT || state_next == STATE_ACTIVE);
+  assign train_fresh = state_next == STATE_TRAIN && start_training;
+
+  jj_width_ctl #(
+      .LANES(LANES)
+  ) u_width_ctl (
+      .clk                (clk),
+      .rst                (rst),
+      .auto_width         (auto_width),
+      .sw_width           (sw_width),
+      .width_up           (width_up),
+      .width_down         (width_down),
+      .retry_timeout      (retry_timeout),
+      .train_timeout      (train_timeout),
+      .start_ok           (width_start_ok),
+      .tx_keep            (width_tx_keep),
+      .rx_keep            (width_rx_keep),
+      .train_fresh        (train_fresh),
+      .sequence_end       (sequence_end),
+      .flit_sent          (flit_sent),
+      .peer_valid         (peer.valid),
+      .peer_msg           (peer.hdr.msg),
+      .tx_width           (tx_width),
+      .tx_width_next      (lane.tx_width_next),
+      .tx_switch_arm      (lane.tx_switch_arm),
+      .tx_switch          (lane.tx_switch),
+      .tx_switch_seq      (lane.tx_switch_seq),
+      .tx_returning       (tx_returning),
+      .rx_width           (width_clamp(peer_width)),
+      .rx_width_next      (rx_width_next),
+      .rx_switch_arm      (lane.rx_switch_arm),
+      .rx_switch          (lane.rx_switch),
+      .rx_switch_seq_valid(lane.rx_switch_seq_valid),
+      .rx_switch_seq      (lane.rx_switch_seq),
+      .rx_aligned         (lane.rx_aligned[LANES-1:0]),
+      .rx_returning       (rx_returning),
+      .request_want       (width_req_want),
+      .request_arg        (width_req_arg),
+      .request_done       (done[SOURCE_WIDTH_REQ]),
+      .grant_want         (width_grant_want),
+      .grant_arg          (width_grant_arg),
+      .grant_done         (done[SOURCE_WIDTH_GRANT]),
+      .tx_busy            (width_tx_busy),
+      .rx_busy            (width_rx_busy),
+      .tx_switch_seq_q    (tx_switch_seq),
+      .rx_switch_seq_q    (rx_switch_seq),
+      .change_event       (width_change_event),
+      .fail_event         (width_fail_event)
+  );
+
+  assign lane.rx_width_next = rx_width_next;
+  assign width_busy = width_tx_busy;
+
+  // ==========================================================================
+  // Low-power idle
+  // ==========================================================================
+
+  logic idle_drop;
+  logic far_quiet;
+
+  assign idle_drop = state_next == STATE_RETRAIN || state_next == STATE_TRAIN ||
+      state_next == STATE_DISABLED || (state == STATE_WAKE && state_next == STATE_ACTIVE);
+  assign far_quiet = (peer_mask & phy_rx_lane_up) == '0;
+
+  jj_idle_ctl u_idle_ctl (
+      .clk           (clk),
+      .rst           (rst),
+      .idle_en       (idle_en),
+      .idle_time     (idle_time),
+      .retry_timeout (retry_timeout),
+      .active        (state == STATE_ACTIVE && !training),
+      .entry         (state == STATE_IDLE_ENTRY),
+      .sleeping      (state == STATE_SLEEP),
+      .waking        (state == STATE_WAKE),
+      .drop          (idle_drop),
+      .lanes_stopped (!lane_flits),
+      .far_quiet     (far_quiet),
+      .replay_empty  (replay_empty),
+      .rx_busy       (rx_busy),
+      .tx_tvalid     (tx_tvalid),
+      .packer_busy   (packer_busy),
+      .tx_wake       (tx_wake),
+      .return_pending(return_pending),
+      .width_busy    (width_tx_busy || width_rx_busy),
+      .retrain_req   (retrain_req),
+      .phy_wake_det  (phy_wake_det),
+      .wire_flit     (wire_flit),
+      .flit_sent     (flit_sent),
+      .rx_ack        (rx_ack),
+      .peer_valid    (peer.valid),
+      .peer_data     (peer.hdr.data),
+      .peer_seq      (peer.hdr.seq),
+      .peer_msg      (peer.hdr.msg),
+      .request_want  (idle_req_want),
+      .request_done  (done[SOURCE_IDLE_REQ]),
+      .ack_want      (idle_ack_want),
+      .ack_done      (done[SOURCE_IDLE_ACK]),
+      .nak_want      (idle_nak_want),
+      .nak_done      (done[SOURCE_IDLE_NAK]),
+      .agree         (idle_agree),
+      .tx_quiet      (idle_tx_quiet),
+      .rx_quiet      (idle_rx_quiet),
+      .sleep         (idle_sleep),
+      .wake          (idle_wake),
+      .wake_own      (wake_own),
+      .wake_ready    (wake_ready),
+      .hold_new      (idle_hold)
+  );
+
+  // ==========================================================================
   // Link state machine
   // ==========================================================================
-  // Idle entry, sleep, wake and width changes are not started yet. Their
-  // states keep their codes, and the exits below already cover them.
 
-  logic   start_training;
-  logic   go_down;
-  state_e state_next;
+  logic go_down;
 
   always_comb begin
     state_next     = state;
@@ -325,7 +522,7 @@ module jj_power_mgr
             state_next = STATE_INIT;
           end
         end
-        STATE_INIT, STATE_ACTIVE: begin
+        STATE_INIT, STATE_ACTIVE, STATE_IDLE_ENTRY: begin
           if (rx_framing) begin
             go_down = 1'b1;
           end else if (own_retrain || peer_retrain) begin
@@ -333,22 +530,26 @@ module jj_power_mgr
             start_training = peer_retrain;
           end else if (state == STATE_INIT && peer_heard && init_done_seen) begin
             state_next = STATE_ACTIVE;
-          end
-        end
-        STATE_IDLE_ENTRY: begin
-          if (rx_framing) begin
-            go_down = 1'b1;
+          end else if (state == STATE_ACTIVE && idle_agree) begin
+            state_next = STATE_IDLE_ENTRY;
+          end else if (state == STATE_IDLE_ENTRY && phy_wake_det) begin
+            state_next = STATE_WAKE;
+          end else if (state == STATE_IDLE_ENTRY && idle_sleep) begin
+            state_next = STATE_SLEEP;
           end
         end
         STATE_SLEEP: begin
-          state_next = STATE_WAKE;
-          start_training = 1'b1;
+          if (idle_wake) begin
+            state_next = STATE_WAKE;
+          end
         end
         STATE_WAKE, STATE_RETRAIN: begin
           if (train_timeout_hit || peer_fresh) begin
             go_down = 1'b1;
+          end else if (state == STATE_WAKE && !training) begin
+            start_training = wake_ready;
           end else if (state == STATE_RETRAIN && !training &&
-                       (peer_joined || (req_done && req_type == CTL_RETRAIN))) begin
+                       (peer_joined || retrain_stamped)) begin
             start_training = 1'b1;
           end else if (train_done) begin
             state_next = (state == STATE_RETRAIN && retrain_from_init) ? STATE_INIT : STATE_ACTIVE;
@@ -369,7 +570,6 @@ module jj_power_mgr
       training          <= 1'b0;
       retrain_send      <= 1'b0;
       retrain_from_init <= 1'b0;
-      tx_width          <= WIDTH_X2;
     end else begin
       state <= state_next;
       if (state_next == STATE_DISABLED) begin
@@ -378,9 +578,6 @@ module jj_power_mgr
         training <= 1'b1;
       end else if (train_done) begin
         training <= 1'b0;
-      end
-      if (state_next == STATE_TRAIN && start_training) begin
-        tx_width <= width_clamp(sw_width);
       end
       if (state != STATE_RETRAIN && state_next == STATE_RETRAIN) begin
         retrain_send      <= own_retrain && !peer_retrain;
@@ -421,7 +618,7 @@ module jj_power_mgr
     end
   end
 
-  // Far end fields, frozen by its first flit
+  // Far end fields, frozen by its first flit and then moved by width switches
   always_ff @(posedge clk) begin
     if (rst) begin
       peer_width   <= '0;
@@ -431,6 +628,8 @@ module jj_power_mgr
       peer_width   <= lane.rx_ts_width;
       peer_depth_q <= lane.rx_ts_depth;
       peer_live    <= lane.rx_ts_live;
+    end else if (lane.rx_switch && peer_flits) begin
+      peer_width <= WIDTH_CODE_BITS'(rx_width_next);
     end
   end
 
@@ -439,7 +638,7 @@ module jj_power_mgr
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rst || !running || peer.valid) begin
+    if (rst || !health_run || peer.valid) begin
       health_timer <= '0;
     end else if (health_timer != '1) begin
       health_timer <= health_timer + 1'b1;
@@ -447,7 +646,7 @@ module jj_power_mgr
   end
 
   always_ff @(posedge clk) begin
-    if (rst || !running) begin
+    if (rst || !linked) begin
       window_timer <= '0;
       crc_count    <= '0;
     end else if (window_timer + 1'b1 >= crc_window) begin
@@ -464,40 +663,40 @@ module jj_power_mgr
   // ==========================================================================
   // Lane control
   // ==========================================================================
+  // Returning lanes of a widening train beside the flits of the active lanes.
 
   logic [LANES-1:0] tx_mask;
   logic [LANES-1:0] tx_lanes_next;
   logic [LANES-1:0] rx_lanes_next;
+  logic             lanes_off;
 
   assign tx_mask = width_mask(tx_width);
 
   assign lane.tx_width = tx_width;
-  assign lane.tx_train = MAX_LANES'(training ? tx_mask : '0);
+  assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
   assign lane.tx_live = own_live;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;
   assign lane.rx_width = width_clamp(peer_width);
 
-  // Width changes are not started yet
-  assign lane.tx_width_next = tx_width;
-  assign lane.tx_switch_arm = 1'b0;
-  assign lane.rx_width_next = width_clamp(peer_width);
-  assign lane.rx_switch_arm = 1'b0;
-
-  logic unused_switch;
-  assign unused_switch = ^{
-    lane.tx_switch, lane.tx_switch_seq, lane.rx_switch, lane.rx_switch_seq_valid, lane.rx_switch_seq
-  };
-
-  assign tx_lanes_next = (state == STATE_DISABLED || state == STATE_SLEEP) ? '0 : tx_mask;
+  assign lanes_off = state == STATE_DISABLED || state == STATE_SLEEP ||
+      (state == STATE_WAKE && !training);
 
   always_comb begin
-    if (state == STATE_DISABLED || state == STATE_SLEEP) begin
+    if (lanes_off || (state == STATE_IDLE_ENTRY && idle_tx_quiet && !lane_flits)) begin
+      tx_lanes_next = '0;
+    end else begin
+      tx_lanes_next = tx_mask | tx_returning;
+    end
+  end
+
+  always_comb begin
+    if (lanes_off || (state == STATE_IDLE_ENTRY && idle_rx_quiet)) begin
       rx_lanes_next = '0;
     end else if (!peer_flits) begin
       rx_lanes_next = '1;
     end else begin
-      rx_lanes_next = peer_mask;
+      rx_lanes_next = peer_mask | rx_returning;
     end
   end
 
@@ -507,12 +706,14 @@ module jj_power_mgr
       phy_tx_lane_en <= '0;
       phy_rx_lane_en <= '0;
       phy_wake_req   <= 1'b0;
+      datapath_sleep <= 1'b0;
     end else begin
       if (phy_tx_strobe) begin
         phy_tx_lane_en <= tx_lanes_next;
       end
       phy_rx_lane_en <= rx_lanes_next;
-      phy_wake_req   <= state_next == STATE_RETRAIN || state_next == STATE_WAKE;
+      phy_wake_req   <= state_next == STATE_RETRAIN || (state_next == STATE_WAKE && wake_own);
+      datapath_sleep <= state_next == STATE_SLEEP;
     end
   end
 
@@ -529,9 +730,7 @@ module jj_power_mgr
       (state == STATE_RETRAIN && !retrain_from_init);
   assign peer_depth = peer_depth_q;
 
-  // Idle is not started yet, so nothing is held or asleep
-  assign hold_new = 1'b0;
-  assign datapath_sleep = 1'b0;
+  assign hold_new = idle_hold;
   assign link_state = state;
   assign tx_width_status = link_down ? '0 : tx_width;
   assign rx_width_status = rx_known ? peer_width : '0;
@@ -552,12 +751,16 @@ module jj_power_mgr
       train_timeout_event <= 1'b0;
       retrain_event       <= 1'b0;
       retrain_done        <= 1'b0;
+      idle_enter_event    <= 1'b0;
+      idle_exit_event     <= 1'b0;
     end else begin
       link_up_event       <= state == STATE_INIT && state_next == STATE_ACTIVE;
       link_down_event     <= go_down;
       train_timeout_event <= state == STATE_TRAIN && train_timeout_hit && link_en;
       retrain_event       <= state != STATE_RETRAIN && state_next == STATE_RETRAIN;
       retrain_done        <= state == STATE_RETRAIN && train_done && !go_down;
+      idle_enter_event    <= state != STATE_SLEEP && state_next == STATE_SLEEP;
+      idle_exit_event     <= state == STATE_WAKE && state_next == STATE_ACTIVE;
     end
   end
 

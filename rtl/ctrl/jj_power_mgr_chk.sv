@@ -20,9 +20,15 @@ module jj_power_mgr_chk
     input logic                      link_active,
     input logic                      phy_tx_strobe,
     input logic      [    LANES-1:0] phy_tx_lane_en,
+    input logic      [    LANES-1:0] phy_rx_lane_en,
     input logic      [MAX_LANES-1:0] tx_train,
-    input logic                      tx_flits
+    input logic                      tx_flits,
+    input logic                      flit_sent,
+    input logic                      hold_new,
+    input logic                      datapath_sleep
 );
+
+  localparam logic [2:0] STATE_SLEEP = 3'd5;
 
   default clocking @(posedge clk);
   endclocking
@@ -61,7 +67,31 @@ module jj_power_mgr_chk
   assert property (disable iff (rst || !armed_q) !(link_down && link_active));
 
   training_no_flits :
-  assert property (disable iff (rst || !armed_q) tx_train != '0 |-> !tx_flits && training);
+  assert property (disable iff (rst || !armed_q) training |-> !tx_flits);
+
+  // Outside training only the returning lanes of a widening train
+  returning_beside_flits :
+  assert property (disable iff (rst || !armed_q) tx_train != '0 && !training |-> state == 3'd3);
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+
+  idle_messages_in_null_flits :
+  assert property (disable iff (rst || !armed_q) req_valid && req_ready &&
+      (req_type == CTL_IDLE_REQ || req_type == CTL_IDLE_ACK) |=> !flit_sent);
+
+  idle_messages_hold_new :
+  assert property (disable iff (rst || !armed_q) req_valid && req_ready &&
+      (req_type == CTL_IDLE_REQ || req_type == CTL_IDLE_ACK) |-> hold_new);
+
+  datapath_sleep_in_sleep :
+  assert property (disable iff (rst || !armed_q) datapath_sleep == (state == STATE_SLEEP));
+
+  receive_lanes_off_in_sleep :
+  assert property (disable iff (rst || !armed_q) state == STATE_SLEEP && $past(
+      state == STATE_SLEEP
+  ) |-> phy_rx_lane_en == '0);
 
   lane_enable_on_slot :
   assert property (disable iff (rst || !armed_q) armed_q && !$past(
@@ -91,6 +121,10 @@ bind jj_power_mgr jj_power_mgr_chk #(
     .link_active   (link_active),
     .phy_tx_strobe (phy_tx_strobe),
     .phy_tx_lane_en(phy_tx_lane_en),
+    .phy_rx_lane_en(phy_rx_lane_en),
     .tx_train      (lane.tx_train),
-    .tx_flits      (lane.tx_flits)
+    .tx_flits      (lane.tx_flits),
+    .flit_sent     (flit_sent),
+    .hold_new      (hold_new),
+    .datapath_sleep(datapath_sleep)
 );

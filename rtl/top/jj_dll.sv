@@ -132,6 +132,13 @@ module jj_dll
   logic                                               link_down_event;
   logic                                               train_timeout_event;
   logic                                               retrain_event;
+  logic                                               width_busy;
+  seq_t                                               tx_switch_seq;
+  seq_t                                               rx_switch_seq;
+  logic                                               width_change_event;
+  logic                                               width_fail_event;
+  logic                                               idle_enter_event;
+  logic                                               idle_exit_event;
 
   logic                                               link_en;
   logic                                               auto_width;
@@ -409,26 +416,41 @@ module jj_dll
       .clk                (clk),
       .rst                (rst),
       .link_en            (link_en),
+      .auto_width         (auto_width),
+      .idle_en            (idle_en),
       .sw_width           (sw_width),
       .retrain_req        (retrain_req),
       .retry_timeout      (retry_timeout),
       .train_timeout      (train_timeout),
       .health_timeout     (health_timeout),
+      .idle_time          (idle_time),
       .crc_window         (crc_window),
       .crc_threshold      (crc_threshold),
+      .width_up           (width_up),
+      .width_down         (width_down),
       .phy_tx_strobe      (phy_tx_strobe),
       .phy_rx_lane_up     (phy_rx_lane_up),
       .phy_tx_lane_en     (phy_tx_lane_en),
       .phy_rx_lane_en     (phy_rx_lane_en),
       .phy_wake_req       (phy_wake_req),
+      .phy_wake_det       (phy_wake_det),
       .lane               (lane_ctl.pm),
       .rx_ts_lanes        (rx_ts_lanes),
       .rx_flit            (rx_flit.valid),
+      .flit_sent          (flit_sent),
+      .wire_flit          (flit_sent || null_sent),
       .peer               (peer.dst),
       .ctl                (ctl_msg.pm),
       .peer_heard         (peer_heard),
       .crc_fail           (crc_fail),
       .rx_framing         (rx_desc_error),
+      .replay_empty       (replay_empty),
+      .rx_busy            (rx_busy),
+      .packer_busy        (packer_busy),
+      .tx_tvalid          (tx_tvalid),
+      .tx_wake            (tx_wake),
+      .return_pending     (return_pending),
+      .rx_ack             (rx_local.ack),
       .link_down          (link_down),
       .link_active        (link_active),
       .retrain_done       (retrain_done),
@@ -440,10 +462,17 @@ module jj_dll
       .link_state         (link_state),
       .tx_width_status    (tx_width_status),
       .rx_width_status    (rx_width_status),
+      .width_busy         (width_busy),
+      .tx_switch_seq      (tx_switch_seq),
+      .rx_switch_seq      (rx_switch_seq),
       .link_up_event      (link_up_event),
       .link_down_event    (link_down_event),
       .train_timeout_event(train_timeout_event),
-      .retrain_event      (retrain_event)
+      .retrain_event      (retrain_event),
+      .width_change_event (width_change_event),
+      .width_fail_event   (width_fail_event),
+      .idle_enter_event   (idle_enter_event),
+      .idle_exit_event    (idle_exit_event)
   );
 
   // ==========================================================================
@@ -497,14 +526,16 @@ module jj_dll
   end
 
   assign int_event = {
-    2'b00,
+    idle_exit_event,
+    idle_enter_event,
     go_back_event,
     crc_fail,
     uncorrectable_event,
     return_error || release_error || overrun_error || replay_protocol || window_error,
     rx_desc_error && !rx_framing_q,
     tx_fatal && !tx_fatal_q,
-    2'b00,
+    width_fail_event,
+    width_change_event,
     retrain_event,
     train_timeout_event,
     link_down_event,
@@ -563,9 +594,9 @@ module jj_dll
       .rx_width      (rx_width_status),
       .peer_depth    (peer_depth),
       .tx_fatal      (tx_fatal),
-      .width_busy    (1'b0),
-      .tx_switch_seq ('0),
-      .rx_switch_seq ('0),
+      .width_busy    (width_busy),
+      .tx_switch_seq (tx_switch_seq),
+      .rx_switch_seq (rx_switch_seq),
       .tx_next       (tx_next),
       .tx_oldest     (tx_oldest),
       .rx_ack        (rx_local.ack),
@@ -580,31 +611,19 @@ module jj_dll
   );
 
   // ==========================================================================
-  // Inputs and status kept for idle, width changes and lane repair
+  // Status kept for lane repair and the datapath sleep
   // ==========================================================================
 
   logic unused_later;
   assign unused_later = ^{
-    tx_wake,
-    phy_wake_det,
-    auto_width,
-    idle_en,
-    idle_time,
-    width_up,
-    width_down,
     window_full,
-    replay_empty,
-    return_pending,
     replay_event,
     rx_go_back,
     rx_lane_fault,
     rx_flit_drop,
     replay_bank_sleep,
     rob_bank_sleep,
-    packer_busy,
-    rx_busy,
-    datapath_sleep,
-    peer.hdr.seq
+    datapath_sleep
   };
 
 endmodule

@@ -15,7 +15,13 @@ SOURCES = [
     "rtl/common/jj_lane_ctl_if.sv",
     "rtl/common/jj_peer_if.sv",
     "rtl/common/jj_ctl_msg_if.sv",
+    "rtl/ctrl/jj_ctl_arb.sv",
+    "rtl/ctrl/jj_width_ctl.sv",
+    "rtl/ctrl/jj_idle_ctl.sv",
     "rtl/ctrl/jj_power_mgr.sv",
+    "rtl/ctrl/jj_ctl_arb_chk.sv",
+    "rtl/ctrl/jj_width_ctl_chk.sv",
+    "rtl/ctrl/jj_idle_ctl_chk.sv",
     "rtl/ctrl/jj_power_mgr_chk.sv",
     "dv/unit/power_mgr/tb_jj_power_mgr.sv",
 ]
@@ -24,7 +30,8 @@ SOURCES = [
 DISABLED, TRAIN, INIT, ACTIVE, IDLE_ENTRY, SLEEP, WAKE, RETRAIN = range(8)
 
 # CONTROL types
-CTL_INIT_DONE, CTL_RETRAIN = 1, 8
+CTL_INIT_DONE, CTL_WIDTH_REQ, CTL_WIDTH_GRANT, CTL_WIDTH_SWITCH = 1, 2, 3, 4
+CTL_IDLE_REQ, CTL_IDLE_ACK, CTL_IDLE_NAK, CTL_RETRAIN = 5, 6, 7, 8
 
 TRAIN_SEQUENCES = 64
 SEQUENCE_WORDS = 8
@@ -81,7 +88,7 @@ class Peer:
 
     def observe(self, dut, strobe):
         """Far receiver view of the DUT lanes, and far training progress."""
-        train = int(dut.tx_train.value)
+        train = int(dut.tx_train.value) & lane_mask(int(dut.tx_width.value))
         if train:
             self.dut_ts_cycles += 1
             self.dut_live = int(dut.tx_live.value)
@@ -124,8 +131,18 @@ class PowerBench:
         self.rx_aligned_cycles = 0
         self.lane_up = (1 << self.lanes) - 1
         self.force = {}
+        self.far_msgs = []
+        self.extra_aligned = 0
+        self.flit_load = 0.0
+        self.switch_delay = None
+        self.switch_seq = 0
+        self.idle_peer = None
+        self.far_asleep = False
+        self.wire_data = 0
+        self.counts = {"width_change": 0, "width_fail": 0, "idle_enter": 0, "idle_exit": 0}
 
-    async def start(self, peer, sw_width, train_timeout=0x10000, health_timeout=0x1000):
+    async def start(self, peer, sw_width, train_timeout=0x10000, health_timeout=0x1000,
+                    retry_timeout=64):
         dut = self.dut
         self.peer = peer
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -133,7 +150,12 @@ class PowerBench:
         dut.link_en.value = 1
         dut.sw_width.value = sw_width
         dut.retrain_req.value = 0
-        dut.retry_timeout.value = 64
+        dut.retry_timeout.value = retry_timeout
+        dut.auto_width.value = 0
+        dut.idle_en.value = 0
+        dut.idle_time.value = 100
+        dut.width_up.value = 0xE0
+        dut.width_down.value = 0x60
         dut.train_timeout.value = train_timeout
         dut.health_timeout.value = health_timeout
         dut.crc_window.value = 1000
@@ -160,6 +182,21 @@ class PowerBench:
         dut.peer_hdr.value = 0
         dut.req_ready.value = 0
         dut.peer_heard.value = 0
+        dut.phy_wake_det.value = 0
+        dut.flit_sent.value = 0
+        dut.wire_flit.value = 0
+        dut.tx_switch.value = 0
+        dut.tx_switch_seq.value = 0
+        dut.rx_switch.value = 0
+        dut.rx_switch_seq_valid.value = 0
+        dut.rx_switch_seq.value = 0
+        dut.replay_empty.value = 1
+        dut.rx_busy.value = 0
+        dut.packer_busy.value = 0
+        dut.tx_tvalid.value = 0
+        dut.tx_wake.value = 0
+        dut.return_pending.value = 0
+        dut.rx_ack.value = 0x3FF
 
     async def step(self):
         """One cycle: sample the DUT, advance the far end, drive the inputs."""
@@ -170,6 +207,8 @@ class PowerBench:
         strobe = (self.cycle % 16) != 15
         for name in ("link_up", "link_down", "train_timeout", "retrain"):
             self.events[name] += int(getattr(dut, f"{name}_event").value)
+        for name in self.counts:
+            self.counts[name] += int(getattr(dut, f"{name}_event").value)
         self.events["retrain_done"] += int(dut.retrain_done.value)
 
         link_down = int(dut.link_down.value)
@@ -177,7 +216,8 @@ class PowerBench:
         tx_flits = int(dut.tx_flits.value) and not int(dut.sched_hold.value)
 
         # Far receiver
-        if int(dut.tx_train.value) and int(dut.tx_live.value) and peer.state in ("init", "active"):
+        active_train = int(dut.tx_train.value) & lane_mask(int(dut.tx_width.value))
+        if active_train and int(dut.tx_live.value) and peer.state in ("init", "active"):
             peer.dut_starts_training()
         peer.observe(dut, strobe)
         if tx_flits and not int(dut.tx_train.value):
@@ -190,6 +230,7 @@ class PowerBench:
         elif not (rx_enabled & 1) or peer.silent:
             self.rx_aligned_cycles = 0
         aligned = peer_mask if self.rx_aligned_cycles >= ALIGN_CYCLES else 0
+        aligned |= self.extra_aligned & rx_enabled
         ts = peer.sending_training() and strobe and (rx_enabled & 1)
         dut.rx_aligned.value = aligned & ((1 << self.lanes) - 1)
         dut.rx_ts_valid.value = int(bool(ts))
@@ -199,6 +240,31 @@ class PowerBench:
         dut.rx_ts_live.value = peer.live
         dut.phy_tx_strobe.value = int(strobe)
         dut.phy_rx_lane_up.value = self.lane_up
+
+        # Wire flits of the DUT, data at the chosen load, and the switch flit
+        # of a countdown some flits after the arm
+        width = int(dut.tx_width.value)
+        wire = tx_flits and strobe and (self.cycle % (16 >> width) == 0)
+        data = wire and not int(dut.hold_new.value) and self.rng.random() < self.flit_load
+        if self.wire_data:
+            data = wire
+            self.wire_data -= int(wire)
+        dut.wire_flit.value = int(wire)
+        dut.flit_sent.value = int(data)
+        switch = 0
+        if int(dut.tx_switch_arm.value):
+            if self.switch_delay is None:
+                self.switch_delay = 40
+            if wire:
+                self.switch_delay -= 1
+            if self.switch_delay == 0:
+                switch = 1
+                self.switch_delay = None
+                self.switch_seq = self.rng.randrange(1024)
+        else:
+            self.switch_delay = None
+        dut.tx_switch.value = switch
+        dut.tx_switch_seq.value = self.switch_seq
 
         # Flits of the far end, each with a trusted header outside link-down
         flit = 0
@@ -239,6 +305,9 @@ class PowerBench:
         """Header of the next far flit: CREDIT rotation, INIT_DONE when due."""
         peer = self.peer
         msg = credit_msg(self.cycle % CLASSES, 0xFF)
+        if self.far_msgs and self.far_msgs[0][0] <= self.cycle:
+            _, msg, data, seq = self.far_msgs.pop(0)
+            return (data << 31) | (seq << 21) | (0x3FF << 11) | msg
         if peer.answers:
             peer.answers -= 1
             msg = control_msg(CTL_INIT_DONE, 1)
@@ -250,8 +319,14 @@ class PowerBench:
                 peer.init_repeat -= 1
         return (1 << 31) | (0x3FF << 11) | msg
 
+    def send(self, msg, delay=0, data=1, seq=0):
+        """Queue a far header message, sent from the given delay on."""
+        self.far_msgs.append((self.cycle + delay, msg, data, seq))
+
     def stamp(self, kind, arg):
         self.stamped.append((kind, arg))
+        if self.idle_peer:
+            self.idle_peer(kind, arg)
         peer = self.peer
         if kind == CTL_INIT_DONE and peer.sending_flits():
             if peer.state == "init":
@@ -533,6 +608,197 @@ async def retrain_needs_far_training(dut):
     assert bench.events["link_down"] == 1 and bench.events["retrain_done"] == 1
     bench.force = {}
 
+
+
+# ============================================================================
+# Width changes
+# ============================================================================
+
+
+async def pulse(bench, **signals):
+    """Hold the given inputs for one cycle."""
+    bench.force = dict(signals)
+    await bench.step()
+    bench.force = {name: 0 for name in signals}
+    await bench.step()
+    bench.force = {}
+
+
+async def grant_when_requested(bench, width, limit=2000):
+    dut = bench.dut
+    await bench.run_until(lambda: (CTL_WIDTH_REQ, width) in bench.stamped, limit, "WIDTH_REQ")
+    assert int(dut.width_busy.value) == 1
+    bench.send(control_msg(CTL_WIDTH_GRANT, width), delay=30)
+    await bench.run_until(lambda: int(dut.tx_switch_arm.value) == 1, 500, "switch arm")
+    assert int(dut.tx_width_next.value) == width
+
+
+@cocotb.test()
+async def width_transmit_changes(dut):
+    """SW_WIDTH narrows the link in one step and widens it again, with the
+    returning lanes training beside the flits before WIDTH_REQ."""
+    bench = PowerBench(dut, 20)
+    top = bench.lanes.bit_length() - 1
+    await bench.start(Peer(bench.rng, top), top)
+    await bring_up(bench, top, top, 2)
+    assert int(dut.width_busy.value) == 0 and int(dut.tx_switch_arm.value) == 0
+
+    # Narrowing straight to x2
+    dut.sw_width.value = 1
+    await grant_when_requested(bench, 1)
+    assert int(dut.tx_width.value) == top and int(dut.tx_train.value) == 0
+    await bench.run_until(lambda: int(dut.tx_width.value) == 1, 400, "narrow switch")
+    assert int(dut.tx_switch_arm.value) == 0
+    await bench.run(30)
+    assert int(dut.tx_switch_seq_status.value) == bench.switch_seq
+    assert int(dut.phy_tx_lane_en.value) == lane_mask(1)
+    assert int(dut.tx_width_status.value) == 1 and int(dut.width_busy.value) == 0
+    assert bench.counts["width_change"] == 1 and bench.counts["width_fail"] == 0
+
+    # Widening back: returning lanes train while the flits run
+    bench.stamped.clear()
+    dut.sw_width.value = top
+    returning = lane_mask(top) & ~lane_mask(1)
+    await bench.run_until(lambda: int(dut.tx_train.value) == returning, 50, "returning lanes")
+    assert int(dut.tx_flits.value) == 1
+    started = bench.cycle
+    await bench.run(3)
+    assert int(dut.phy_tx_lane_en.value) == lane_mask(top)
+    await grant_when_requested(bench, top)
+    assert bench.cycle - started >= SEQUENCE_WORDS + 30, "WIDTH_REQ before a training sequence"
+    assert int(dut.tx_train.value) == returning
+    await bench.run_until(lambda: int(dut.tx_width.value) == top, 400, "widen switch")
+    await bench.step()
+    assert int(dut.tx_train.value) == 0 and int(dut.width_busy.value) == 0
+    assert bench.counts["width_change"] == 2
+    assert bench.state() == ACTIVE and bench.events["retrain"] == 0
+
+
+@cocotb.test()
+async def width_abandoned(dut):
+    """A widening without a grant repeats WIDTH_REQ and is abandoned after
+    TRAIN_TIMEOUT with WIDTH_FAIL. A retrain during a countdown drops the
+    arm and keeps the width on the wire."""
+    bench = PowerBench(dut, 21)
+    await bench.start(Peer(bench.rng, 1), 1, train_timeout=3000)
+    await bring_up(bench, 1, 1, 2)
+    bench.stamped.clear()
+    dut.sw_width.value = 2
+    await bench.run_until(lambda: bench.counts["width_fail"] == 1, 4000, "WIDTH_FAIL")
+    requests = bench.stamped.count((CTL_WIDTH_REQ, 2))
+    assert requests >= 3000 // 64 - 2, f"{requests} WIDTH_REQ repeats"
+    await bench.run(30)
+    assert int(dut.tx_train.value) == 0 and int(dut.width_busy.value) == 0
+    assert int(dut.phy_tx_lane_en.value) == lane_mask(1) and int(dut.tx_width.value) == 1
+
+    # The failed width is not requested again while the target stays
+    bench.stamped.clear()
+    await bench.run(500)
+    assert (CTL_WIDTH_REQ, 2) not in bench.stamped and int(dut.width_busy.value) == 0
+
+    # A retrain while armed abandons the change
+    dut.sw_width.value = 1
+    await bench.run(5)
+    dut.sw_width.value = 2
+    await grant_when_requested(bench, 2)
+    bench.switch_delay = 10**6
+    await pulse(bench, retrain_req=1)
+    assert int(dut.tx_switch_arm.value) == 0 and int(dut.width_busy.value) == 0
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 200, "retrain training")
+    assert int(dut.tx_train.value) == lane_mask(1) and int(dut.tx_width.value) == 1
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert bench.counts["width_change"] == 0
+
+
+@cocotb.test()
+async def width_receive_changes(dut):
+    """The far receiver grants a narrowing at once and a widening once the
+    returning lanes align, and disables unaligned lanes after TRAIN_TIMEOUT."""
+    bench = PowerBench(dut, 22)
+    top = bench.lanes.bit_length() - 1
+    peer = Peer(bench.rng, top)
+    await bench.start(peer, 1, train_timeout=3000)
+    await bring_up(bench, 1, top, 2)
+
+    # Narrowing to x2
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, 1) in bench.stamped, 200, "WIDTH_GRANT")
+    assert int(dut.rx_switch_arm.value) == 1 and int(dut.rx_width_next.value) == 1
+    assert int(dut.rx_width.value) == top
+    await bench.run(40)
+    await pulse(bench, rx_switch=1, rx_switch_seq_valid=1, rx_switch_seq=0x155)
+    peer.width = 1
+    await bench.run(3)
+    assert int(dut.rx_width.value) == 1 and int(dut.rx_switch_arm.value) == 0
+    assert int(dut.rx_width_status.value) == 1
+    assert int(dut.rx_switch_seq_status.value) == 0x155
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(1)
+    assert bench.counts["width_change"] == 1
+
+    # Widening: lanes enabled on WIDTH_REQ, grant once aligned
+    bench.stamped.clear()
+    bench.send(control_msg(CTL_WIDTH_REQ, top))
+    await bench.run(20)
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(top)
+    assert not bench.stamped and int(dut.rx_switch_arm.value) == 0
+    bench.extra_aligned = lane_mask(top)
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, top) in bench.stamped, 200, "grant")
+    assert int(dut.rx_switch_arm.value) == 1
+
+    # A repeated request is granted again and keeps the arm
+    bench.send(control_msg(CTL_WIDTH_REQ, top))
+    for _ in range(100):
+        await bench.step()
+        assert int(dut.rx_switch_arm.value) == 1
+    assert bench.stamped.count((CTL_WIDTH_GRANT, top)) == 2
+    await pulse(bench, rx_switch=1, rx_switch_seq_valid=1, rx_switch_seq=0x2AA)
+    peer.width = top
+    await bench.run(3)
+    assert int(dut.rx_width.value) == top and int(dut.phy_rx_lane_en.value) == lane_mask(top)
+
+    # Narrow again, then a widening whose lanes never align
+    bench.extra_aligned = 0
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, 1) in bench.stamped, 200, "grant")
+    await pulse(bench, rx_switch=1)
+    peer.width = 1
+    bench.stamped.clear()
+    bench.send(control_msg(CTL_WIDTH_REQ, top))
+    await bench.run(20)
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(top)
+    await bench.run_until(lambda: int(dut.phy_rx_lane_en.value) == lane_mask(1), 3500,
+                          "returning lanes disabled")
+    assert not bench.stamped and bench.state() == ACTIVE
+
+
+@cocotb.test()
+async def width_automatic(dut):
+    """AUTO_WIDTH widens a loaded link and narrows an idle one, one step at
+    the end of a 1,024-cycle window."""
+    bench = PowerBench(dut, 23)
+    top = bench.lanes.bit_length() - 1
+    await bench.start(Peer(bench.rng, 1), 1)
+    await bring_up(bench, 1, 1, 2)
+    bench.stamped.clear()
+    dut.auto_width.value = 1
+
+    # Full load at x2
+    bench.flit_load = 1.0
+    await grant_when_requested(bench, 2, limit=2200)
+    await bench.run_until(lambda: int(dut.tx_width.value) == 2, 1000, "x4")
+
+    # No load
+    bench.flit_load = 0.0
+    bench.stamped.clear()
+    await grant_when_requested(bench, 1, limit=2200)
+    await bench.run_until(lambda: int(dut.tx_width.value) == 1, 1000, "x2 again")
+
+    # Half load at x2 stays between the thresholds
+    bench.flit_load = 0.5
+    bench.stamped.clear()
+    await bench.run(3000)
+    assert not bench.stamped and int(dut.tx_width.value) == 1
+    assert top >= 2
 
 # ============================================================================
 # pytest items

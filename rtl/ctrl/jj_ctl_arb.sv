@@ -1,0 +1,118 @@
+// ============================================================================
+// jj_ctl_arb.sv : CONTROL requests in order of arrival
+// ============================================================================
+
+module jj_ctl_arb
+  import jj_pkg::*;
+#(
+    parameter  int unsigned SOURCES     = 8,
+    localparam int unsigned SOURCE_BITS = $clog2(SOURCES)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    // Sources: want is a level that drops in the cycle after done
+    input  logic      [SOURCES-1:0]                   want,
+    input  ctl_type_e [SOURCES-1:0]                   kind,
+    input  logic      [SOURCES-1:0][CTL_ARG_BITS-1:0] arg,
+    output logic      [SOURCES-1:0]                   done,
+
+    // Request register towards the scheduler
+    output logic                         req_valid,
+    output ctl_type_e                    req_type,
+    output logic      [CTL_ARG_BITS-1:0] req_arg,
+    input  logic                         req_ready
+);
+
+  // ==========================================================================
+  // Arrival order
+  // ==========================================================================
+  // older[i][j] is set when source i arose before source j. Requests that
+  // arise in the same cycle are ordered by source number.
+
+  logic [SOURCES-1:0]              want_q;
+  logic [SOURCES-1:0]              rise;
+  logic [SOURCES-1:0][SOURCES-1:0] older;
+
+  assign rise = want & ~want_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      want_q <= '0;
+      older  <= '0;
+    end else begin
+      want_q <= want;
+      for (int first = 0; first < SOURCES; first++) begin
+        for (int second = 0; second < SOURCES; second++) begin
+          if (first != second && rise[second]) begin
+            older[first][second] <= want_q[first] || (rise[first] && first < second);
+          end else if (first != second && rise[first]) begin
+            older[first][second] <= !want_q[second];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Oldest request
+  // ==========================================================================
+  // A request is eligible from the cycle after it arose, once its order is
+  // recorded.
+
+  logic [SOURCE_BITS-1:0] req_source;
+  logic [    SOURCES-1:0] eligible;
+  logic                   pick_valid;
+  logic [SOURCE_BITS-1:0] pick;
+
+  assign eligible = want & want_q;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int other = 0; other < SOURCES; other++) begin
+        if (other != source && eligible[other] && older[other][source]) begin
+          blocked = 1'b1;
+        end
+      end
+      if (eligible[source] && !blocked) begin
+        pick_valid = 1'b1;
+        pick       = SOURCE_BITS'(source);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Request register
+  // ==========================================================================
+  // A loaded request stays until it is stamped, even if its source no longer
+  // wants it, because the scheduler may already hold it for the next take.
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      req_valid  <= 1'b0;
+      req_type   <= CTL_NOP;
+      req_arg    <= '0;
+      req_source <= '0;
+    end else if (req_valid && req_ready) begin
+      req_valid <= 1'b0;
+    end else if (!req_valid && pick_valid) begin
+      req_valid  <= 1'b1;
+      req_type   <= kind[pick];
+      req_arg    <= arg[pick];
+      req_source <= pick;
+    end
+  end
+
+  always_comb begin
+    done = '0;
+    if (req_valid && req_ready) begin
+      done[req_source] = 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,46 @@
+// ============================================================================
+// jj_ctl_arb_chk.sv : CONTROL arbiter assertions
+// ============================================================================
+
+module jj_ctl_arb_chk #(
+    parameter int unsigned SOURCES = 8
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               clear,
+    input logic [SOURCES-1:0] done,
+    input logic               req_valid,
+    input logic               req_ready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  one_done :
+  assert property (disable iff (rst || !armed_q) $onehot0(done));
+
+  done_with_stamp :
+  assert property (disable iff (rst || !armed_q) done != '0 |-> req_valid && req_ready);
+
+  stamp_has_source :
+  assert property (disable iff (rst || clear || !armed_q) req_valid && req_ready |-> done != '0);
+
+endmodule
+
+bind jj_ctl_arb jj_ctl_arb_chk #(
+    .SOURCES(SOURCES)
+) u_jj_ctl_arb_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .clear    (clear),
+    .done     (done),
+    .req_valid(req_valid),
+    .req_ready(req_ready)
+);

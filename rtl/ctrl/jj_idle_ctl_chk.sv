@@ -1,0 +1,60 @@
+// ============================================================================
+// jj_idle_ctl_chk.sv : Idle handshake assertions
+// ============================================================================
+
+module jj_idle_ctl_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] mode,
+    input logic       drained,
+    input logic       hold_new,
+    input logic       flit_sent,
+    input logic       request_want,
+    input logic       ack_want,
+    input logic       tx_quiet,
+    input logic       entry,
+    input logic       sleep
+);
+
+  localparam logic [1:0] MODE_AGREED = 2'd3;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  request_after_drain :
+  assert property (disable iff (rst || !armed_q) request_want || ack_want |-> drained && hold_new);
+
+  no_data_after_drain :
+  assert property (disable iff (rst || !armed_q) drained |-> !flit_sent);
+
+  held_while_agreed :
+  assert property (disable iff (rst || !armed_q) mode == MODE_AGREED |-> hold_new);
+
+  quiet_only_in_entry :
+  assert property (disable iff (rst || !armed_q) tx_quiet |-> mode == MODE_AGREED);
+
+  sleep_from_entry :
+  assert property (disable iff (rst || !armed_q) sleep |-> entry && tx_quiet);
+
+endmodule
+
+bind jj_idle_ctl jj_idle_ctl_chk u_jj_idle_ctl_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .mode        (mode),
+    .drained     (drained),
+    .hold_new    (hold_new),
+    .flit_sent   (flit_sent),
+    .request_want(request_want),
+    .ack_want    (ack_want),
+    .tx_quiet    (tx_quiet),
+    .entry       (entry),
+    .sleep       (sleep)
+);

@@ -1,0 +1,103 @@
+// ============================================================================
+// jj_width_ctl_chk.sv : Width change handshake assertions
+// ============================================================================
+
+module jj_width_ctl_chk
+  import jj_pkg::*;
+#(
+    parameter int unsigned LANES = 16
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               tx_keep,
+    input logic               rx_keep,
+    input width_e             tx_width,
+    input width_e             tx_width_next,
+    input logic               tx_switch_arm,
+    input logic               tx_switch,
+    input logic   [LANES-1:0] tx_returning,
+    input width_e             rx_width,
+    input width_e             rx_width_next,
+    input logic               rx_switch_arm,
+    input logic               rx_switch,
+    input logic               tx_busy,
+    input logic               request_want,
+    input logic               grant_want
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  // ==========================================================================
+  // Transmit side
+  // ==========================================================================
+
+  tx_arm_dropped_on_retrain :
+  assert property (disable iff (rst || !armed_q) !tx_keep |-> !tx_switch_arm);
+
+  tx_next_only_when_armed :
+  assert property (disable iff (rst || !armed_q) !tx_busy |-> tx_width_next == tx_width);
+
+  tx_arm_held :
+  assert property (disable iff (rst || !armed_q) $past(
+      tx_switch_arm && !tx_switch
+  ) && tx_keep |-> tx_switch_arm && $stable(
+      tx_width_next
+  ));
+
+  tx_switch_when_armed :
+  assert property (disable iff (rst || !armed_q) tx_switch |-> tx_switch_arm || $past(
+      tx_switch_arm
+  ));
+
+  tx_request_in_change :
+  assert property (disable iff (rst || !armed_q) request_want |-> tx_busy);
+
+  returning_idle :
+  assert property (disable iff (rst || !armed_q) !tx_busy |-> tx_returning == '0);
+
+  // ==========================================================================
+  // Receive side
+  // ==========================================================================
+
+  rx_arm_dropped_on_retrain :
+  assert property (disable iff (rst || !armed_q) !rx_keep |-> !rx_switch_arm && !grant_want);
+
+  rx_next_only_when_armed :
+  assert property (disable iff (rst || !armed_q) !rx_switch_arm && rx_keep |-> rx_width_next ==
+      rx_width);
+
+  rx_switch_when_armed :
+  assert property (disable iff (rst || !armed_q) rx_switch |-> rx_switch_arm || $past(
+      rx_switch_arm
+  ));
+
+endmodule
+
+bind jj_width_ctl jj_width_ctl_chk #(
+    .LANES(LANES)
+) u_jj_width_ctl_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .tx_keep      (tx_keep),
+    .rx_keep      (rx_keep),
+    .tx_width     (tx_width),
+    .tx_width_next(tx_width_next),
+    .tx_switch_arm(tx_switch_arm),
+    .tx_switch    (tx_switch),
+    .tx_returning (tx_returning),
+    .rx_width     (rx_width),
+    .rx_width_next(rx_width_next),
+    .rx_switch_arm(rx_switch_arm),
+    .rx_switch    (rx_switch),
+    .tx_busy      (tx_busy),
+    .request_want (request_want),
+    .grant_want   (grant_want)
+);
