@@ -63,8 +63,10 @@ RX checker               jj_rx_check        rtl/rx    CRC check, sequence check,
                                                       retry requests, header dispatch
 Reorder buffer           jj_reorder_buf,    rtl/rx    Store by sequence, in-order release, ACK,
                          jj_rx_unpack                 descriptor parse into RX stream beats
-Power and link manager   jj_power_mgr       rtl/ctrl  Link states, training, width and idle
-                                                      handshakes, retrain, lane and SRAM enables
+Power and link manager   jj_power_mgr,      rtl/ctrl  Link states, training, width and idle
+                         jj_ctl_arb,                  handshakes, retrain, lane enables and
+                         jj_width_ctl,                datapath sleep
+                         jj_idle_ctl
 Registers and counters   jj_regs,           rtl/ctrl  APB slave and clock crossing, registers,
                          jj_apb_cdc                   counters, interrupts
 Top level                jj_dll             rtl/top   Flat ports, unit wiring, reset synchronizers
@@ -184,6 +186,25 @@ The block has two clock domains. The core clock (533.33 MHz) runs every datapath
 Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
 The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+
+The power and link manager is split into the parts listed in the table below. The link state machine, training, retrain triggers and lane enables stay in ``jj_power_mgr``, which instantiates the other three.
+
+============  ================================================================
+Module        Function
+============  ================================================================
+jj_ctl_arb    CONTROL request register in front of the message scheduler, with
+              an age matrix over eight request sources so that requests are
+              stamped one at a time in the order they arose
+jj_width_ctl  Load windows and target width, WIDTH_REQ and WIDTH_GRANT, the
+              returning lanes of both directions, the switch arms towards lane
+              transmit and lane receive, and the recorded switch sequence
+              numbers
+jj_idle_ctl   Quiet timer, IDLE_REQ, IDLE_ACK and IDLE_NAK, the drain before
+              an idle message, the closing flits, the sleep condition and the
+              wake events
+============  ================================================================
+
+An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 8-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
 
 Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 

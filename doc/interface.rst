@@ -613,7 +613,9 @@ Priority  Message
 
 Counted headers are the wire flits outside a countdown, so rule 2 puts every class into any 16 consecutive counted headers. When the first flit after training is stamped, the classes count as stamped in the order 0 to CLASSES-1 just before it, so rule 3 starts with class 0.
 
-Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated RETRY_TIMEOUT cycles after each time it is stamped until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received. IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
+Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated RETRY_TIMEOUT cycles after each time it is stamped until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received, and requests of one type that arrive before the answer is stamped share one answer. IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
+
+Rule 5 stamps one CONTROL message at a time. Requests that arise in the same cycle go in the order RETRAIN, INIT_DONE answer, INIT_DONE, WIDTH_REQ, WIDTH_GRANT, IDLE_REQ, IDLE_ACK and IDLE_NAK. A request that has been handed to the header stamp is sent even if it is no longer needed by then, so a far end can receive one repeat after it has answered. It answers that repeat as usual, and the requester ignores the second answer.
 
 8 Width changes
 ===============
@@ -625,7 +627,7 @@ Each direction has its own width, chosen by its transmitter and followed by the 
 
 With AUTO_WIDTH at 0 the transmitter's target width is SW_WIDTH, and it changes to it directly, in one step, whenever the two differ. With AUTO_WIDTH at 1 it measures its load in fixed windows of 1,024 cycles. At the end of each window it compares D, the data flits (new and replayed) put on the wire in the window, with the capacity C = 60 x W of the current width W. It widens by one step when 256 x D exceeds UP x C and W is below LANES, and it narrows by one step when 256 x D is below DOWN x C and W is above x2. UP and DOWN are the fields of WIDTH_THRESH.
 
-A change is started only in ACTIVE, with no other change in progress, no idle request outstanding and the training of the link complete. A target that changes during a change is taken up after it.
+A change is started only in ACTIVE, with no other change in progress, no idle request outstanding and the training of the link complete. A target that changes during a change is taken up after it. A load window that ends during a change is not used.
 
 8.2 Narrowing
 -------------
@@ -637,14 +639,16 @@ The transmitter sends WIDTH_REQ with the new width. The far receiver answers WID
 
 The transmitter enables the returning lanes and sends training sequences on them (section 5.5), while the active lanes carry flits. It then sends WIDTH_REQ with the new width. The far receiver enables the returning lanes when it receives WIDTH_REQ, aligns them against the active lanes, and answers WIDTH_GRANT once they are aligned. On the grant the transmitter runs the countdown. The returning lanes carry training sequences up to the switch flit and flit words from it on, each scrambler starting from its seed.
 
-If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
+The transmitter sends the first WIDTH_REQ once the returning lanes have sent one complete training sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
+
+If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
 
 8.4 Countdown and switch
 ------------------------
 
 On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on down to 1 into 31 consecutive wire flits at the old width. The wire flit after the one with countdown 1 is the switch flit, the first flit at the new width. The switch flit always starts at a word slot whose wire-word count is a multiple of 8, so that returning lanes leave training at a sequence boundary. The transmitter therefore delays the start of the countdown by up to 7 wire flits at x16, 3 at x8 and 1 at x4. One of the 31 headers may carry RETRY in place of its WIDTH_SWITCH, and the count still advances over it. A receiver that trusts any one of the countdown headers, with countdown c, knows that the switch flit is the c-th wire flit after it, and it counts wire flits, including those that fail their CRC check. At x16 at least eight of the countdown headers are checked before the switch flit reaches the receiver's destriper.
 
-Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt.
+Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt, the transmitter when the switch flit goes onto the wire and the receiver when its destriper changes to the new width.
 
 A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width. A retrain or link-down during a countdown abandons the change, and the transmitter trains at the width in force on the wire at that moment.
 
@@ -662,7 +666,7 @@ An end requests idle when IDLE_EN is 1, it is ACTIVE, and for IDLE_TIME consecut
 - tx_wake is low, and no CREDIT value has changed since it was last sent.
 - No width change is in progress.
 
-The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits.
+The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits. To ensure this, an end stops new data flits when it decides to send either message and stamps it only after 16 consecutive wire flits without data, with its replay buffer empty, because data flits already on their way to the lanes are still sent. The request counts as outstanding from that decision.
 
 The responder checks its conditions after processing the ACK of the header that carries IDLE_REQ. It answers IDLE_ACK when it is ACTIVE, the SEQ of that null flit equals its R, its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK, and an end that is not ACTIVE (in INIT, for example) always answers IDLE_NAK. A responder that decides to answer IDLE_ACK sends no new data flit from that decision on, because a data flit stamped before the IDLE_ACK would reach a requester that sleeps without acknowledging it. A responder already in IDLE_ENTRY answers a repeated IDLE_REQ with IDLE_ACK again. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
 
@@ -692,7 +696,7 @@ An end in SLEEP wakes the link on any of the following:
 - phy_wake_det is high.
 - RETRAIN_REQ is written.
 
-A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. Both ends enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
+A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
 
 10 Retrain and link-down
 ========================
@@ -890,7 +894,7 @@ Bit  Name            Event
 2    TRAIN_TIMEOUT   A training timeout in TRAIN
 3    RETRAIN         A retrain started
 4    WIDTH_CHANGE    A switch flit sent or received
-5    WIDTH_FAIL      A widening abandoned (section 8.3)
+5    WIDTH_FAIL      A width change abandoned without a grant (section 8.3)
 6    TX_FRAMING      A fatal framing error on the TX stream
 7    RX_FRAMING      A framing error in released flits
 8    PROTOCOL        Invalid ACK, CREDIT above the limit, data flit beyond the
@@ -1045,20 +1049,4 @@ Other limits of this version are as follows:
 15 Status of this version
 =========================
 
-The link states DISABLED, TRAIN, INIT, ACTIVE and RETRAIN are built, with every retrain trigger of section 10.1 in INIT and ACTIVE and every link-down of section 10.3 outside WAKE. The features listed in the table below are specified and not yet built. Until they are, the registers and interrupts named read zero or are never set.
-
-================  ========  ====================================================
-Feature           Sections  Behavior of this version
-================  ========  ====================================================
-Width changes     8         The transmit width is SW_WIDTH, clamped as in
-                            section 11.3 and taken at each entry to TRAIN.
-                            AUTO_WIDTH, WIDTH_THRESH and later SW_WIDTH writes
-                            have no effect, and WIDTH_REQ, WIDTH_GRANT and
-                            WIDTH_SWITCH are never sent. SWITCH_SEQ and
-                            WIDTH_BUSY read zero, and WIDTH_CHANGE and
-                            WIDTH_FAIL are never set.
-Low-power idle    9         IDLE_ENTRY, SLEEP and WAKE are never entered.
-                            IDLE_EN, IDLE_TIME, tx_wake and phy_wake_det are
-                            ignored, IDLE_REQ is neither sent nor answered, and
-                            IDLE_ENTER and IDLE_EXIT are never set.
-================  ========  ====================================================
+Every link state of section 6.1 is built, with every retrain trigger of section 10.1, every link-down of section 10.3, the width changes of section 8 and the low-power idle of section 9.

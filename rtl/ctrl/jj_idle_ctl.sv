@@ -263,7 +263,7 @@ module jj_idle_ctl
   logic [FLIT_COUNT_BITS-1:0] closing;
 
   always_ff @(posedge clk) begin
-    if (rst || mode != MODE_AGREED) begin
+    if (rst || drop || mode != MODE_AGREED) begin
       closing  <= '0;
       tx_quiet <= 1'b0;
       rx_quiet <= 1'b0;
@@ -285,8 +285,8 @@ module jj_idle_ctl
   // ==========================================================================
   // Wake
   // ==========================================================================
-  // The datapath wakes with the WAKE state, and training waits WAKE_SETTLE
-  // cycles so that clocks and banks are running before the first word.
+  // The datapath wakes with the WAKE state, and training from SLEEP waits
+  // WAKE_SETTLE cycles so that clocks and banks run before the first word.
 
   logic                   own_event;
   logic                   own_wake_q;

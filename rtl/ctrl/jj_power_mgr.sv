@@ -533,7 +533,8 @@ module jj_power_mgr
           end else if (state == STATE_ACTIVE && idle_agree) begin
             state_next = STATE_IDLE_ENTRY;
           end else if (state == STATE_IDLE_ENTRY && phy_wake_det) begin
-            state_next = STATE_WAKE;
+            state_next     = STATE_WAKE;
+            start_training = 1'b1;
           end else if (state == STATE_IDLE_ENTRY && idle_sleep) begin
             state_next = STATE_SLEEP;
           end

@@ -800,6 +800,265 @@ async def width_automatic(dut):
     assert not bench.stamped and int(dut.tx_width.value) == 1
     assert top >= 2
 
+
+# ============================================================================
+# Low-power idle
+# ============================================================================
+
+
+def far_answers(bench, answer):
+    """The far end answers each IDLE_REQ of the DUT with the given type."""
+    def hook(kind, arg):
+        if kind == CTL_IDLE_REQ and answer is not None:
+            bench.send(control_msg(answer, 0), delay=30, data=0)
+    bench.idle_peer = hook
+
+
+def far_sleeps(bench):
+    bench.peer.silent = True
+    bench.lane_up = 0
+
+
+def far_wakes(bench):
+    peer = bench.peer
+    bench.lane_up = (1 << bench.lanes) - 1
+    peer.silent = False
+    peer.state = "retrain"
+    peer.live = 1
+    peer.sequences = 0
+    peer.train_cycles = 0
+    peer.dut_ts_cycles = 0
+
+
+async def idle_up(bench, width=1, idle_time=100):
+    dut = bench.dut
+    await bench.start(Peer(bench.rng, width), width, train_timeout=6000)
+    await bring_up(bench, width, width, 2)
+    dut.idle_time.value = idle_time
+
+
+async def request_to_sleep(bench):
+    """The DUT requests idle, the far end accepts and sleeps after it."""
+    dut = bench.dut
+    far_answers(bench, CTL_IDLE_ACK)
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: int(dut.hold_new.value) == 1, 2000, "idle decision")
+    await bench.run_until(lambda: (CTL_IDLE_REQ, 0) in bench.stamped, 1000, "IDLE_REQ")
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 200, "IDLE_ENTRY")
+    dut.idle_en.value = 0
+    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 1000, "transmit lanes asleep")
+    assert bench.state() == IDLE_ENTRY and int(dut.tx_flits.value) == 0
+    far_sleeps(bench)
+    await bench.run_until(lambda: bench.state() == SLEEP, 100, "SLEEP")
+    await bench.step()
+    assert int(dut.phy_rx_lane_en.value) == 0 and int(dut.datapath_sleep.value) == 1
+    assert int(dut.hold_new.value) == 1 and int(dut.phy_wake_req.value) == 0
+
+
+async def wake_to_active(bench, own, settle=True):
+    """From the wake event to ACTIVE, with the settle time before training
+    when the end was asleep."""
+    dut = bench.dut
+    assert bench.state() == WAKE
+    assert int(dut.datapath_sleep.value) == 0
+    woke = bench.cycle
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 100, "wake training")
+    if settle:
+        assert bench.cycle - woke >= 8, "training before the datapath settled"
+    assert int(dut.tx_live.value) == 1 and int(dut.phy_wake_req.value) == int(own)
+    far_wakes(bench)
+    bursts = 0
+    for _ in range(20000):
+        await bench.step()
+        bursts += int(dut.credit_burst.value)
+        if bench.state() == ACTIVE:
+            break
+    assert bench.state() == ACTIVE and bursts == 1
+    await bench.step()
+    assert int(dut.hold_new.value) == 0 and int(dut.phy_wake_req.value) == 0
+
+
+@cocotb.test()
+async def idle_request_and_every_wake(dut):
+    """The DUT requests idle after IDLE_TIME, sleeps once accepted, and wakes
+    on every wake event."""
+    bench = PowerBench(dut, 30)
+    await idle_up(bench)
+    events = [("tx_tvalid", True), ("packer_busy", True), ("tx_wake", True),
+              ("return_pending", True), ("retrain_req", True), ("phy_wake_det", False)]
+    for count, (name, own) in enumerate(events, 1):
+        bench.stamped.clear()
+        await request_to_sleep(bench)
+        assert bench.counts["idle_enter"] == count
+        assert (CTL_IDLE_ACK, 0) not in bench.stamped
+        await bench.run(50)
+        assert bench.state() == SLEEP, "woke without an event"
+        bench.force = {name: 1}
+        await bench.step()
+        bench.force = {name: 0}
+        await bench.step()
+        bench.force = {}
+        assert bench.state() == WAKE, f"no wake on {name}"
+        await wake_to_active(bench, own)
+        assert bench.counts["idle_exit"] == count
+    assert bench.events["retrain"] == 0 and bench.events["link_down"] == 0
+
+
+@cocotb.test()
+async def idle_request_held_flits(dut):
+    """Data flits still in flight after the decision delay IDLE_REQ, which
+    then goes out in a null flit. The request repeats until answered, and
+    IDLE_NAK resumes traffic."""
+    bench = PowerBench(dut, 31)
+    await idle_up(bench)
+    far_answers(bench, None)
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: int(dut.hold_new.value) == 1, 2000, "idle decision")
+    bench.wire_data = 6
+    await bench.run_until(lambda: (CTL_IDLE_REQ, 0) in bench.stamped, 1000, "IDLE_REQ")
+    assert bench.wire_data == 0
+    await bench.run(64 * 3 + 40)
+    assert bench.stamped.count((CTL_IDLE_REQ, 0)) >= 3
+    assert int(dut.hold_new.value) == 1 and bench.state() == ACTIVE
+
+    # Refused: traffic resumes, and the request comes again after IDLE_TIME
+    bench.send(control_msg(CTL_IDLE_NAK, 0), data=0)
+    await bench.run(20)
+    assert int(dut.hold_new.value) == 0 and bench.state() == ACTIVE
+    await bench.run_until(lambda: int(dut.hold_new.value) == 1, 300, "second decision")
+    dut.idle_en.value = 0
+
+    # Nothing is requested while the TX stream offers data
+    bench.send(control_msg(CTL_IDLE_NAK, 0), data=0)
+    await bench.run(20)
+    assert int(dut.hold_new.value) == 0
+    bench.stamped.clear()
+    dut.idle_en.value = 1
+    bench.force = {"tx_tvalid": 1}
+    await bench.run(500)
+    assert (CTL_IDLE_REQ, 0) not in bench.stamped
+    bench.force = {}
+    dut.tx_tvalid.value = 0
+    assert bench.state() == ACTIVE
+
+
+@cocotb.test()
+async def idle_responder(dut):
+    """The DUT answers IDLE_ACK when its conditions hold, repeats it until
+    its lanes sleep, and answers IDLE_NAK otherwise."""
+    bench = PowerBench(dut, 32)
+    await idle_up(bench)
+
+    # Refused: SEQ of the null flit beyond R, then a retry pending
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0, seq=5)
+    await bench.run_until(lambda: (CTL_IDLE_NAK, 0) in bench.stamped, 200, "IDLE_NAK on SEQ")
+    bench.stamped.clear()
+    bench.force = {"rx_busy": 1}
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
+    await bench.run_until(lambda: (CTL_IDLE_NAK, 0) in bench.stamped, 200, "IDLE_NAK on retry")
+    bench.force = {}
+    dut.rx_busy.value = 0
+    assert int(dut.hold_new.value) == 0 and bench.state() == ACTIVE
+
+    # Accepted
+    bench.stamped.clear()
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
+    await bench.run_until(lambda: int(dut.hold_new.value) == 1, 50, "decision")
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 300, "IDLE_ENTRY")
+    assert bench.stamped == [(CTL_IDLE_ACK, 0)]
+    await bench.run(200)
+    assert bench.stamped.count((CTL_IDLE_ACK, 0)) > 5, "IDLE_ACK not repeated"
+    assert int(dut.phy_tx_lane_en.value) != 0, "responder slept before the requester"
+    far_sleeps(bench)
+    await bench.run_until(lambda: bench.state() == SLEEP, 300, "SLEEP")
+    assert bench.counts["idle_enter"] == 1
+    await bench.step()
+    assert int(dut.phy_tx_lane_en.value) == 0 and int(dut.phy_rx_lane_en.value) == 0
+
+    # The far end wakes the link
+    await pulse(bench, phy_wake_det=1)
+    await wake_to_active(bench, False)
+
+
+@cocotb.test()
+async def idle_crossing(dut):
+    """Crossing IDLE_REQs are each other's answers. A crossing WIDTH_REQ
+    proceeds and the idle request is refused."""
+    bench = PowerBench(dut, 33)
+    top = bench.lanes.bit_length() - 1
+    await idle_up(bench, width=top)
+
+    # IDLE_REQ against IDLE_REQ
+    far_answers(bench, None)
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: (CTL_IDLE_REQ, 0) in bench.stamped, 3000, "IDLE_REQ")
+    dut.idle_en.value = 0
+    bench.send(control_msg(CTL_IDLE_REQ, 0), delay=10, data=0)
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 100, "IDLE_ENTRY")
+    await bench.run_until(lambda: (CTL_IDLE_ACK, 0) in bench.stamped, 200, "IDLE_ACK")
+    bench.send(control_msg(CTL_IDLE_NAK, 0), data=0)
+    bench.send(control_msg(CTL_IDLE_ACK, 0), delay=20, data=0)
+    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 1000, "lanes asleep")
+    far_sleeps(bench)
+    await bench.run_until(lambda: bench.state() == SLEEP, 100, "SLEEP")
+    await pulse(bench, tx_wake=1)
+    await wake_to_active(bench, True)
+
+    # IDLE_REQ outstanding when WIDTH_REQ arrives: the grant goes out
+    bench.stamped.clear()
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: (CTL_IDLE_REQ, 0) in bench.stamped, 3000, "IDLE_REQ")
+    dut.idle_en.value = 0
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, 1) in bench.stamped, 200, "WIDTH_GRANT")
+    bench.send(control_msg(CTL_IDLE_NAK, 0), data=0)
+    await bench.run(10)
+    assert bench.state() == ACTIVE and int(dut.hold_new.value) == 0
+    await pulse(bench, rx_switch=1)
+    bench.peer.width = 1
+
+    # WIDTH_REQ outstanding when IDLE_REQ arrives: refused
+    bench.stamped.clear()
+    dut.sw_width.value = 1
+    await bench.run_until(lambda: (CTL_WIDTH_REQ, 1) in bench.stamped, 200, "WIDTH_REQ")
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
+    await bench.run_until(lambda: (CTL_IDLE_NAK, 0) in bench.stamped, 200, "IDLE_NAK")
+    assert int(dut.hold_new.value) == 0 and int(dut.width_busy.value) == 1
+
+
+@cocotb.test()
+async def idle_interrupted(dut):
+    """A retrain in IDLE_ENTRY drops the agreement, phy_wake_det in
+    IDLE_ENTRY wakes at once, and a training timeout in WAKE takes the link
+    down."""
+    bench = PowerBench(dut, 34)
+    await idle_up(bench)
+    far_answers(bench, CTL_IDLE_ACK)
+
+    # Retrain request while closing
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 3000, "IDLE_ENTRY")
+    dut.idle_en.value = 0
+    await pulse(bench, retrain_req=1)
+    assert bench.state() == RETRAIN and int(dut.hold_new.value) == 0
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+
+    # Far wake while closing
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 3000, "IDLE_ENTRY")
+    dut.idle_en.value = 0
+    await pulse(bench, phy_wake_det=1)
+    assert bench.state() == WAKE
+    await wake_to_active(bench, False, settle=False)
+
+    # Far end gone while asleep
+    await request_to_sleep(bench)
+    bench.force = {"tx_wake": 1}
+    await bench.step()
+    bench.force = {}
+    await bench.run_until(lambda: bench.events["link_down"] == 1, 8000, "link-down in WAKE")
+    assert bench.state() == TRAIN and int(dut.phy_wake_req.value) == 0
+
 # ============================================================================
 # pytest items
 # ============================================================================

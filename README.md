@@ -27,9 +27,8 @@ The features of this version are listed below.
 - Striping at every width from x2 to LANES, PRBS31 scrambling, training words with the wire-word count, bit alignment and deskew of up to 8 words per lane.
 - Single-symbol correction per RS codeword, CRC check, four tracked holes with a repeated selective request, go-back-N fallback with its own timer, reorder buffer with bypass, cumulative ACK and CREDIT counters.
 - Link bring-up with training, credit init and INIT_DONE, retrain on CRC-failure bursts, a silent peer, lost lanes or request, and link-down with recovery of framing on both streams.
+- Width changes set by software or by the measured load, with returning lanes trained beside the running flits, and low-power idle with sleep and wake of every lane.
 - APB registers in their own clock domain, counters, activity counters and interrupts.
-
-Width changes and low-power idle are specified and not built (see section 4).
 
 ## 2 Build and test
 
@@ -66,8 +65,8 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Width changes (WIDTH_REQ, WIDTH_GRANT, WIDTH_SWITCH, automatic width) | Not built. The width is set by software at training. The 48-cycle stall target for a width change is not measured, and the corner case of a width change during a go-back replay is not tested. |
-| Low-power idle (IDLE_REQ, IDLE_ACK, sleep and wake) | Not built. The power manager does not gate engine enables or SRAM sleep, because each unit enables only for its own work. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested. |
+| Width changes | The handshakes are tested on the power manager alone. The 48-cycle stall target for a width change is not measured, and the corner case of a width change during a go-back replay is not tested. |
+| Low-power idle | The handshakes, sleep and every wake event are tested on the power manager alone. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested at the top level. |
 | Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
 | Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
