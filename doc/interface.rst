@@ -681,7 +681,7 @@ An end in IDLE_ENTRY puts its transmit lanes to sleep once all of the following 
 - Its replay buffer is empty.
 - It received IDLE_ACK as the requester, or else the far end's lanes have gone quiet (phy_rx_lane_up low on every active receive lane).
 
-Its receiver stays enabled until the far end's lanes go quiet, and it then disables its receive lanes. The end is in SLEEP when both have happened, and it raises the IDLE_ENTER interrupt. Widths and all link-layer state are kept.
+The transmit lanes are disabled at the word-slot boundary where the last flit ends, so that no word follows it. Its receiver stays enabled until the far end's lanes go quiet, and it then disables its receive lanes. The end is in SLEEP when both have happened, and it raises the IDLE_ENTER interrupt. Widths and all link-layer state are kept.
 
 A lost IDLE_ACK costs only time, because the responder keeps repeating it and stays awake until the requester is quiet. A lost CREDIT among the closing flits is repaired when the far end wakes the link (section 9.3).
 

@@ -550,3 +550,47 @@ async def register_sweep(dut):
     await env.settle()
     await env.check_credits_quiescent()
     env.finish()
+
+
+# ============================================================================
+# Low-power idle
+# ============================================================================
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def idle_sleep_wake(dut):
+    """Both ends reach SLEEP on a quiet link and return to ACTIVE when
+    packets are offered."""
+    sleep, idle_enter, idle_exit = 5, 1 << 12, 1 << 13
+    env = LinkEnv(dut)
+    await link_up(env)
+    env.offer("a", 10)
+    env.offer("b", 10)
+    await env.drain()
+    for end in env.ends.values():
+        await end.write("IDLE_TIME", 300)
+        await end.write("CTRL", (CODE_OF_WIDTH[env.lanes] << 8) | 5)
+    states = []
+    for _ in range(100):
+        await env.cycles(100)
+        states = [await env.ends[name].state() for name in "ab"]
+        if states == [sleep, sleep]:
+            break
+    assert states == [sleep, sleep], f"states {states}"
+    for name in "ab":
+        assert int(env.ends[name].sig["phy_tx_lane_en"].value) == 0
+        assert int(env.ends[name].sig["phy_rx_lane_en"].value) == 0
+
+    # Packets wake the link, and it sleeps again once they are delivered
+    env.offer("a", 10)
+    env.offer("b", 5)
+    await env.drain()
+    for end in env.ends.values():
+        await end.write("CTRL", (CODE_OF_WIDTH[env.lanes] << 8) | 1)
+    await env.settle(2000)
+    for name in "ab":
+        status = await env.ends[name].read("INT_STATUS")
+        assert status & idle_enter and status & idle_exit, f"end {name}: INT_STATUS {status:#06x}"
+    await env.check_credits_quiescent()
+    await env.check_interrupts(allowed=INT_LINK_UP | idle_enter | idle_exit)
+    env.finish()

@@ -97,6 +97,10 @@ def test_lossy():
     run("lossy")
 
 
+def test_idle_sleep_wake():
+    run("idle_sleep_wake")
+
+
 @pytest.mark.long
 def test_lane_down():
     run("lane_down")

@@ -683,8 +683,11 @@ module jj_power_mgr
   assign lanes_off = state == STATE_DISABLED || state == STATE_SLEEP ||
       (state == STATE_WAKE && !training);
 
+  // Closing lanes are disabled at the boundary where their flits stop,
+  // because a word sent after it would reach the far end as a broken flit
   always_comb begin
-    if (lanes_off || (state == STATE_IDLE_ENTRY && idle_tx_quiet && !lane_flits)) begin
+    if (lanes_off || (state == STATE_IDLE_ENTRY && idle_tx_quiet &&
+                      (!lane_flits || phase == '0))) begin
       tx_lanes_next = '0;
     end else begin
       tx_lanes_next = tx_mask | tx_returning;
