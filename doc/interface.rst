@@ -845,7 +845,8 @@ GOBACK_TIMEOUT  15:0   Go-back timer (section 7.4). 0 acts as 1. It must exceed
                        preempt selective retries.
 HEALTH_TIMEOUT  19:0   Cycles without a trusted header before a retrain. 0
                        disables the check.
-TRAIN_TIMEOUT   19:0   Limit on a training sequence and on a widening. 0
+TRAIN_TIMEOUT   19:0   Limit on a training sequence, on the grant of a width
+                       change and on the alignment of returning lanes. 0
                        disables the limit.
 IDLE_TIME       19:0   Quiet cycles before an idle request (section 9.1)
 CRC_WINDOW      19:0   Length of a CRC failure window. 0 acts as 1.

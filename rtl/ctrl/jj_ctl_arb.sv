@@ -28,8 +28,8 @@ module jj_ctl_arb
   // ==========================================================================
   // Arrival order
   // ==========================================================================
-  // older[i][j] is set when source i arose before source j. Requests that
-  // arise in the same cycle are ordered by source number.
+  // older[first][second] is set when source first arose before source
+  // second. Requests that arise in the same cycle go in source order.
 
   logic [SOURCES-1:0]              want_q;
   logic [SOURCES-1:0]              rise;

@@ -247,7 +247,7 @@ module jj_idle_ctl
 
   // IDLE_NAK once per refused request
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || drop) begin
       nak_want <= 1'b0;
     end else if (nak_done) begin
       nak_want <= 1'b0;

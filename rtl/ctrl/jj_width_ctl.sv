@@ -117,8 +117,8 @@ module jj_width_ctl
   // ==========================================================================
   // Load windows
   // ==========================================================================
-  // D is compared at the end of each 1,024-cycle window, one cycle after it,
-  // against UP or DOWN times 60 lanes' worth of flits at the current width.
+  // D is compared one cycle after the end of each 1,024-cycle window with UP
+  // or DOWN times the capacity, 60 flits per lane of the current width.
 
   logic   [ WINDOW_BITS-1:0] window;
   logic   [   LOAD_BITS-1:0] load;
@@ -149,7 +149,7 @@ module jj_width_ctl
     end
   end
 
-  assign demand     = PRODUCT_BITS'(load_q) << 8;
+  assign demand     = PRODUCT_BITS'(load_q) << THRESH_BITS;
   assign up_limit   = (PRODUCT_BITS'(width_up) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
   assign down_limit = (PRODUCT_BITS'(width_down) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
 
@@ -202,8 +202,8 @@ module jj_width_ctl
       grant_timer >= train_timeout;
   assign tx_drop = !tx_keep || grant_late;
 
-  // A width that was abandoned is not requested again until the target moves
-  // or the link trains, so that a dead lane does not repeat WIDTH_FAIL forever
+  // An abandoned width is not requested again until the target moves or the
+  // link leaves ACTIVE, so that a dead lane does not repeat WIDTH_FAIL forever
   assign start = start_ok && target != tx_width && !(failed && target == failed_width);
 
   always_ff @(posedge clk) begin
