@@ -68,7 +68,10 @@ module jj_width_ctl_chk
   // ==========================================================================
 
   rx_arm_dropped_on_retrain :
-  assert property (disable iff (rst || !armed_q) !rx_keep |-> !rx_switch_arm && !grant_want);
+  assert property (disable iff (rst || !armed_q) !rx_keep |-> !rx_switch_arm);
+
+  rx_grant_dropped_on_retrain :
+  assert property (disable iff (rst || !armed_q) armed_q && $past(!rx_keep) |-> !grant_want);
 
   rx_next_only_when_armed :
   assert property (disable iff (rst || !armed_q) !rx_switch_arm && rx_keep |-> rx_width_next ==

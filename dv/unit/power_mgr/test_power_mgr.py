@@ -756,6 +756,15 @@ async def width_receive_changes(dut):
     await bench.run(3)
     assert int(dut.rx_width.value) == top and int(dut.phy_rx_lane_en.value) == lane_mask(top)
 
+    # A retrain drops an armed receive change
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 1, 200, "arm before retrain")
+    await pulse(bench, retrain_req=1)
+    assert int(dut.rx_switch_arm.value) == 0 and int(dut.rx_width_next.value) == top
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert int(dut.rx_width.value) == top
+    bench.stamped.clear()
+
     # Narrow again, then a widening whose lanes never align
     bench.extra_aligned = 0
     bench.send(control_msg(CTL_WIDTH_REQ, 1))
@@ -862,9 +871,10 @@ async def wake_to_active(bench, own, settle=True):
     assert bench.state() == WAKE
     assert int(dut.datapath_sleep.value) == 0
     woke = bench.cycle
-    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 100, "wake training")
+    await bench.run_until(lambda: int(dut.phy_rx_lane_en.value) != 0, 100, "wake lanes")
     if settle:
-        assert bench.cycle - woke >= 8, "training before the datapath settled"
+        assert bench.cycle - woke >= 9, "lanes enabled before the datapath settled"
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 20, "wake training")
     assert int(dut.tx_live.value) == 1 and int(dut.phy_wake_req.value) == int(own)
     far_wakes(bench)
     bursts = 0
