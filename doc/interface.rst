@@ -670,7 +670,7 @@ The requester sends IDLE_REQ and, from that moment until the answer, sends no ne
 
 The responder checks its conditions after processing the ACK of the header that carries IDLE_REQ. It answers IDLE_ACK when it is ACTIVE, the SEQ of that null flit equals its R, its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK, and an end that is not ACTIVE (in INIT, for example) always answers IDLE_NAK. A responder that decides to answer IDLE_ACK sends no new data flit from that decision on, because a data flit stamped before the IDLE_ACK would reach a requester that sleeps without acknowledging it. A responder already in IDLE_ENTRY answers a repeated IDLE_REQ with IDLE_ACK again. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
 
-Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel, about 60 cycles), so that an IDLE_REQ is never repeated while its answer is still on the way.
+Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel about 60 cycles, plus up to 16 wire flits of drain at the responder), so that an IDLE_REQ is never repeated while its answer is still on the way.
 
 9.2 Sleep
 ---------

@@ -66,7 +66,7 @@ The items below are open in this version. Each has its reason.
 | Item | Status |
 |---|---|
 | Width changes | The handshakes are tested on the power manager alone. The 48-cycle stall target for a width change is not measured, and the corner case of a width change during a go-back replay is not tested. |
-| Low-power idle | The handshakes, sleep and every wake event are tested on the power manager alone. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested at the top level. |
+| Low-power idle | Sleep and wake are tested at the top level on a quiet link. Crossing requests and every wake event are tested on the power manager alone. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested at the top level. |
 | Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
 | Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
