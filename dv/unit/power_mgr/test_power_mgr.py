@@ -1,5 +1,5 @@
 # ============================================================================
-# test_power_mgr.py : Link bring-up, retrain and link-down tests
+# test_power_mgr.py : Link states, width changes and idle of the power manager
 # ============================================================================
 
 import random
