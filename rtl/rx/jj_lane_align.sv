@@ -9,6 +9,7 @@ module jj_lane_align
 ) (
     input logic clk,
     input logic rst,
+    input logic lane_clk,
 
     input logic  lane_up,
     input logic  in_valid,
@@ -33,13 +34,14 @@ module jj_lane_align
   // The two latest valid words form the window, the older one in the low
   // half, so rotation r picks the word that starts r bits into the window.
   // Rotation 0 stands for 128, the newest word whole, so a lane with no bit
-  // offset waits for no extra word.
+  // offset waits for no extra word. The window and the rotated word run from
+  // the lane's gated clock.
 
   word_t                   current;
   word_t                   previous;
   logic  [2*WORD_BITS-1:0] window;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge lane_clk) begin
     if (in_valid) begin
       current  <= in_word;
       previous <= current;
@@ -99,7 +101,7 @@ module jj_lane_align
   // Bit rotation
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge lane_clk) begin
     if (window_valid) begin
       out_word <= WORD_BITS'(window >> shift(rotation));
     end

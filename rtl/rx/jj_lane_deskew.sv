@@ -7,8 +7,9 @@ module jj_lane_deskew
 #(
     parameter int unsigned LANES = 16
 ) (
-    input logic clk,
-    input logic rst,
+    input logic             clk,
+    input logic             rst,
+    input logic [LANES-1:0] lane_clk,
 
     input logic              in_valid,
     input word_t [LANES-1:0] in_word,
@@ -84,6 +85,11 @@ module jj_lane_deskew
   // delay c - ref_count. A lane later than every other lane gets a negative
   // delay, and the output then holds until it reaches zero, so data lanes
   // are delayed further and no word is lost.
+  //
+  // When every deskewed lane is delayed by at least one word, as after the
+  // latest lane leaves in a narrowing, a cycle without a PHY word still
+  // sends the next stored word and every delay drops by one. The delays
+  // shrink to what the remaining lanes need without losing a word.
 
   logic   [WCOUNT_BITS-1:0] ref_count;
   logic   [      LANES-1:0] deskewed;
@@ -92,17 +98,23 @@ module jj_lane_deskew
   logic                     ref_valid;
   logic   [WCOUNT_BITS-1:0] ref_now;
   logic   [      LANES-1:0] waiting;
+  logic   [      LANES-1:0] slack;
   logic                     hold;
+  logic                     drain;
+  logic                     emit;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       waiting[lane] = deskewed[lane] && delay[lane] < 0;
+      slack[lane]   = !deskewed[lane] || delay[lane] > 0;
     end
   end
 
   assign ref_valid = |deskewed;
   assign ref_now   = ref_valid ? ref_count : fields[first].wcount;
   assign hold      = in_valid && |waiting;
+  assign drain     = !in_valid && ref_valid && &slack;
+  assign emit      = (in_valid && ref_valid && !hold) || drain;
 
   function automatic logic in_range(input delay_t value);
     return value >= -delay_t'(SKEW_MAX) && value <= delay_t'(SKEW_MAX);
@@ -111,12 +123,10 @@ module jj_lane_deskew
   always_ff @(posedge clk) begin
     if (rst) begin
       ref_count <= '0;
-    end else if (in_valid) begin
-      if (ref_valid) begin
-        ref_count <= hold ? ref_count : ref_count + 1'b1;
-      end else if (any_ts) begin
-        ref_count <= fields[first].wcount + 1'b1;
-      end
+    end else if (emit) begin
+      ref_count <= ref_count + 1'b1;
+    end else if (in_valid && !ref_valid && any_ts) begin
+      ref_count <= fields[first].wcount + 1'b1;
     end
   end
 
@@ -124,7 +134,8 @@ module jj_lane_deskew
   // Delay lines
   // ==========================================================================
   // Eight stored words per lane. Delay 0 takes the incoming word, and delay 8
-  // reads the slot that is being overwritten in the same cycle.
+  // reads the slot that is being overwritten in the same cycle. The line and
+  // output register of a lane run from its own gated clock.
 
   logic [LINE_SLOT_BITS-1:0] write_slot;
 
@@ -140,6 +151,7 @@ module jj_lane_deskew
     logic signed [   WCOUNT_BITS-1:0]                 offset;
     delay_t                                           fresh;
     delay_t                                           held;
+    delay_t                                           shrunk;
     logic        [      SKEW_MAX-1:0][ENTRY_BITS-1:0] line;
     logic        [    ENTRY_BITS-1:0]                 entry;
     logic        [    ENTRY_BITS-1:0]                 tap;
@@ -152,6 +164,7 @@ module jj_lane_deskew
     assign offset = $signed(fields[lane].wcount - ref_now);
     assign fresh  = delay_t'(offset) + delay_t'({1'b0, hold});
     assign held   = delay[lane] + delay_t'({1'b0, hold});
+    assign shrunk = delay[lane] - 1'b1;
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -171,6 +184,8 @@ module jj_lane_deskew
           deskewed[lane]   <= in_range(held);
           delay[lane]      <= in_range(held) ? held : '0;
           skew_fault[lane] <= !in_range(held);
+        end else if (drain && deskewed[lane]) begin
+          delay[lane] <= shrunk;
         end
       end
     end
@@ -180,21 +195,25 @@ module jj_lane_deskew
     assign read_slot = write_slot - LINE_SLOT_BITS'(delay[lane]);
     assign tap       = delay[lane] <= 0 ? entry : line[read_slot];
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (in_valid) begin
         line[write_slot] <= entry;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (in_valid && !hold) begin
-        {out_ts[lane], out_reseed[lane], out_word[lane]} <= tap;
+    logic [ENTRY_BITS-1:0] out_entry;
+
+    always_ff @(posedge lane_clk[lane]) begin
+      if (emit) begin
+        out_entry <= tap;
       end
     end
 
+    assign {out_ts[lane], out_reseed[lane], out_word[lane]} = out_entry;
+
     // A lane is ready once a reseed marker has passed at its final delay
-    assign marker = in_valid && !hold && tap[ENTRY_BITS-1] && tap[ENTRY_BITS-2];
-    assign moved  = in_valid && is_ts[lane] && deskewed[lane] && fresh != held;
+    assign marker = emit && tap[ENTRY_BITS-1] && tap[ENTRY_BITS-2];
+    assign moved = in_valid && is_ts[lane] && deskewed[lane] && fresh != held;
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -215,7 +234,7 @@ module jj_lane_deskew
     if (rst) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= in_valid && ref_valid && !hold;
+      out_valid <= emit;
     end
   end
 

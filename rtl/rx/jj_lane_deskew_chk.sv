@@ -16,6 +16,8 @@ module jj_lane_deskew_chk
     input logic [      LANES-1:0][DELAY_BITS-1:0] delay,
     input logic [      LANES-1:0]                 waiting,
     input logic                                   hold,
+    input logic                                   drain,
+    input logic                                   emit,
     input logic [WCOUNT_BITS-1:0]                 ref_count,
     input logic                                   out_valid,
     input logic [      LANES-1:0]                 out_ready
@@ -46,10 +48,23 @@ module jj_lane_deskew_chk
     assert property (!deskewed[lane] |-> delay[lane] == '0);
 
     delay_moves_on_valid :
-    assert property (!in_valid && aligned[lane] |=> $stable(delay[lane]));
+    assert property (!in_valid && !drain && aligned[lane] |=> $stable(delay[lane]));
 
     ready_lane_deskewed :
     assert property (out_ready[lane] |-> $past(aligned[lane] && deskewed[lane] && !waiting[lane]));
+
+    // Delays in use lie within 0 to SKEW_MAX, and a drain takes a word off each
+    delay_in_use_in_range :
+    assert property (emit && deskewed[lane] |-> $signed(
+        delay[lane]
+    ) >= 0 && $signed(
+        delay[lane]
+    ) <= $signed(
+        DELAY_BITS'(SKEW_MAX)
+    ));
+
+    drain_needs_stored_word :
+    assert property (drain && deskewed[lane] |-> $signed(delay[lane]) > 0);
   end
 
   // ==========================================================================
@@ -60,13 +75,16 @@ module jj_lane_deskew_chk
   assert property (hold |-> in_valid && |waiting);
 
   reference_waits :
-  assert property (!in_valid |=> $stable(ref_count));
+  assert property (!in_valid && !drain |=> $stable(ref_count));
+
+  drain_without_word :
+  assert property (drain |-> !in_valid && !hold);
 
   reference_held :
   assert property (hold |=> $stable(ref_count));
 
   no_output_in_hold :
-  assert property (out_valid |-> $past(in_valid && !hold));
+  assert property (out_valid |-> $past((in_valid && !hold) || drain));
 
 endmodule
 
@@ -82,6 +100,8 @@ bind jj_lane_deskew jj_lane_deskew_chk #(
     .delay    (delay),
     .waiting  (waiting),
     .hold     (hold),
+    .drain    (drain),
+    .emit     (emit),
     .ref_count(ref_count),
     .out_valid(out_valid),
     .out_ready(out_ready)

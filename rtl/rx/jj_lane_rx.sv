@@ -16,6 +16,7 @@ module jj_lane_rx
 
     jj_rx_flit_if.src rx,
     jj_lane_ctl_if.rx ctl,
+    jj_peer_if.dst    peer,
 
     output logic [LANES-1:0] ts_lanes,
     output logic [LANES-1:0] lane_fault,
@@ -25,7 +26,43 @@ module jj_lane_rx
   localparam int unsigned INDEX_BITS = 3;
   localparam int unsigned CHUNKS = FLIT_BITS / WORD_BITS;
 
+  // Cycles from a flit on rx to its trusted header on peer: two in the FEC
+  // decoder, three in the CRC engine and one at the sequence check
+  localparam int unsigned PEER_LATENCY = 6;
+
+  // Flit ends framed between a flit and its registered header
+  localparam int unsigned HISTORY = PEER_LATENCY + 1;
+  localparam int unsigned PASSED_BITS = $clog2(HISTORY + 1);
+  localparam int unsigned TO_GO_BITS = CTL_ARG_BITS + 1;
+
   typedef logic [INDEX_BITS-1:0] index_t;
+  typedef logic signed [TO_GO_BITS-1:0] to_go_t;
+
+  // ==========================================================================
+  // Lane clocks
+  // ==========================================================================
+  // The enable is high through reset, so the gated registers take their
+  // reset, and it follows phy_rx_lane_up one cycle late.
+
+  logic [LANES-1:0] lane_clk_en;
+  logic [LANES-1:0] lane_clk;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lane_clk_en <= '1;
+    end else begin
+      lane_clk_en <= phy_rx_lane_up;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gate
+    jj_clock_gate u_gate (
+        .clk      (clk),
+        .en       (lane_clk_en[lane]),
+        .test_en  (1'b0),
+        .clk_gated(lane_clk[lane])
+    );
+  end
 
   // ==========================================================================
   // Alignment, one lane each
@@ -54,6 +91,7 @@ module jj_lane_rx
     ) u_align (
         .clk         (clk),
         .rst         (rst),
+        .lane_clk    (lane_clk[lane]),
         .lane_up     (phy_rx_lane_up[lane]),
         .in_valid    (phy_rx_valid),
         .in_word     (phy_rx_data[lane*WORD_BITS+:WORD_BITS]),
@@ -79,6 +117,7 @@ module jj_lane_rx
   ) u_deskew (
       .clk       (clk),
       .rst       (rst),
+      .lane_clk  (lane_clk),
       .in_valid  (rotated_valid),
       .in_word   (rotated),
       .aligned   (aligned),
@@ -109,20 +148,21 @@ module jj_lane_rx
   // Every word that is not a training word advances the lane descrambler,
   // matching the transmitter, and a marked training word reseeds it.
 
-  scr_t  [LANES-1:0] scrambler;
   word_t [LANES-1:0] plain;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_descramble
-    assign plain[lane] = desk_word[lane] ^ scr_bits(scrambler[lane]);
+    scr_t scrambler;
 
-    always_ff @(posedge clk) begin
+    assign plain[lane] = desk_word[lane] ^ scr_bits(scrambler);
+
+    always_ff @(posedge lane_clk[lane]) begin
       if (rst) begin
-        scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+        scrambler <= scr_seed(LANE_ID_BITS'(lane));
       end else if (desk_valid) begin
         if (!desk_ts[lane]) begin
-          scrambler[lane] <= scr_next(scrambler[lane]);
+          scrambler <= scr_next(scrambler);
         end else if (desk_reseed[lane]) begin
-          scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+          scrambler <= scr_seed(LANE_ID_BITS'(lane));
         end
       end
     end
@@ -134,7 +174,7 @@ module jj_lane_rx
   // A training word on lane 0 restarts framing and takes the width, so the
   // first word after training is word 0 of a flit. Framing stops while lane 0
   // is not ready. A flit with a training word, or with a word from another
-  // lane that is not ready, is dropped.
+  // lane that is not ready, is dropped. The switch flit takes rx_width_next.
 
   logic               framed;
   index_t             index;
@@ -143,7 +183,9 @@ module jj_lane_rx
   logic   [LANES-1:0] data_lanes;
   logic               word_bad;
   logic               last_word;
+  logic               flit_end;
   logic               flit_valid;
+  logic               switch_now;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -153,6 +195,7 @@ module jj_lane_rx
 
   assign word_bad  = |(data_lanes & (desk_ts | ~desk_ready));
   assign last_word = index == INDEX_BITS'((CHUNKS >> width_q) - 1);
+  assign flit_end  = desk_valid && desk_ready[0] && !desk_ts[0] && framed && last_word;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -181,6 +224,9 @@ module jj_lane_rx
             broken     <= 1'b0;
             flit_valid <= !(broken || word_bad);
             flit_drop  <= broken || word_bad;
+            if (switch_now) begin
+              width_q <= ctl.rx_width_next;
+            end
           end else begin
             index  <= index + 1'b1;
             broken <= broken || word_bad;
@@ -229,15 +275,122 @@ module jj_lane_rx
     end
   end
 
-  // Width switch not started yet
-  assign ctl.rx_switch           = 1'b0;
-  assign ctl.rx_switch_seq_valid = 1'b0;
-  assign ctl.rx_switch_seq       = '0;
+  // ==========================================================================
+  // Switch countdown
+  // ==========================================================================
+  // A trusted WIDTH_SWITCH header with countdown c places the switch flit c
+  // wire flits after its own. By the cycle after it reaches the peer
+  // interface, the flits framed since its own are in end_history, so c - 1
+  // less those ends remain before the switch flit starts. A header that
+  // comes too late leaves the count as it is.
 
-  logic unused_switch;
-  assign unused_switch = ^{ctl.rx_width_next, ctl.rx_switch_arm};
+  msg_t                      peer_msg;
+  logic                      peer_countdown;
+  logic   [     HISTORY-1:0] end_history;
+  logic                      header_valid;
+  logic   [CTL_ARG_BITS-1:0] header_count;
+  logic   [ PASSED_BITS-1:0] passed;
+  to_go_t                    header_to_go;
+  logic                      header_usable;
+  logic                      counting;
+  logic                      switched;
+  logic   [  TO_GO_BITS-2:0] to_go;
+  logic   [  TO_GO_BITS-2:0] to_go_now;
+  logic                      switch_q;
 
-  assign rx.valid = flit_valid;
-  assign rx.flit = flit;
+  assign peer_msg       = peer.hdr.msg;
+  assign peer_countdown = msg_is_control(peer_msg) && msg_ctl_type(peer_msg) == CTL_WIDTH_SWITCH;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      end_history  <= '0;
+      header_valid <= 1'b0;
+      header_count <= '0;
+    end else begin
+      end_history  <= {end_history[HISTORY-2:0], flit_end};
+      header_valid <= peer.valid && peer_countdown;
+      header_count <= msg_ctl_arg(peer.hdr.msg);
+    end
+  end
+
+  always_comb begin
+    passed = '0;
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      passed = passed + PASSED_BITS'(end_history[slot]);
+    end
+  end
+
+  assign header_to_go = to_go_t'({1'b0, header_count}) - to_go_t'(1) - to_go_t'({1'b0, passed});
+  assign header_usable = header_valid && ctl.rx_switch_arm && !switched && header_to_go > 0;
+  assign to_go_now = header_usable ? header_to_go[TO_GO_BITS-2:0] : to_go;
+  assign switch_now    = ctl.rx_switch_arm && (header_usable || counting) && flit_end && to_go_now == 1;
+
+  always_ff @(posedge clk) begin
+    if (rst || !ctl.rx_switch_arm) begin
+      counting <= 1'b0;
+      switched <= 1'b0;
+      to_go    <= '0;
+      switch_q <= 1'b0;
+    end else begin
+      switch_q <= switch_now;
+      if (switch_now) begin
+        counting <= 1'b0;
+        switched <= 1'b1;
+      end else if (header_usable || counting) begin
+        counting <= 1'b1;
+        to_go    <= to_go_now - (TO_GO_BITS - 1)'(flit_end);
+      end
+    end
+  end
+
+  assign ctl.rx_switch = switch_q;
+
+  // ==========================================================================
+  // Switch sequence number
+  // ==========================================================================
+  // The next flit end after the switch is the switch flit's own. Its header,
+  // or the first trusted one after it, is the first on the peer interface
+  // from PEER_LATENCY cycles after that flit leaves.
+
+  logic                  await_end;
+  logic [PEER_LATENCY:0] tag;
+  logic                  hunting;
+  logic                  hunt_now;
+  logic                  seq_valid_q;
+  seq_t                  seq_q;
+
+  assign hunt_now = hunting || tag[PEER_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      await_end   <= 1'b0;
+      tag         <= '0;
+      hunting     <= 1'b0;
+      seq_valid_q <= 1'b0;
+      seq_q       <= '0;
+    end else begin
+      tag         <= {tag[PEER_LATENCY-1:0], await_end && flit_end};
+      seq_valid_q <= 1'b0;
+      if (switch_now) begin
+        await_end <= 1'b1;
+        hunting   <= 1'b0;
+      end else if (flit_end) begin
+        await_end <= 1'b0;
+      end
+      if (hunt_now && peer.valid) begin
+        hunting     <= 1'b0;
+        seq_valid_q <= 1'b1;
+        seq_q       <= peer.hdr.seq;
+      end else if (tag[PEER_LATENCY]) begin
+        hunting <= 1'b1;
+      end
+    end
+  end
+
+  assign ctl.rx_switch_seq_valid = seq_valid_q;
+  assign ctl.rx_switch_seq       = seq_q;
+
+  assign rx.valid                = flit_valid;
+  assign rx.flit                 = flit;
 
 endmodule

@@ -1,23 +1,30 @@
 // ============================================================================
-// jj_lane_rx_chk.sv : Lane receive framing assertions
+// jj_lane_rx_chk.sv : Lane receive framing and switch assertions
 // ============================================================================
 
 module jj_lane_rx_chk
   import jj_pkg::*;
 #(
-    parameter int unsigned LANES = 16
+    parameter int unsigned LANES        = 16,
+    parameter int unsigned PEER_LATENCY = 6
 ) (
     input logic                   clk,
     input logic                   rst,
     input logic                   desk_valid,
+    input logic   [    LANES-1:0] desk_ready,
     input logic                   desk_ts_first,
     input logic                   framed,
     input logic   [          2:0] index,
     input width_e                 width_q,
     input width_e                 rx_width,
+    input width_e                 rx_width_next,
     input logic                   flit_valid,
     input logic                   flit_drop,
-    input logic   [MAX_LANES-1:0] rx_aligned
+    input logic   [MAX_LANES-1:0] rx_aligned,
+    input logic                   peer_valid,
+    input logic                   switch_arm,
+    input logic                   switch_pulse,
+    input logic                   switch_seq_valid
 );
 
   default clocking @(posedge clk);
@@ -52,6 +59,81 @@ module jj_lane_rx_chk
   flit_spacing :
   assert property (flit_valid && width_q != WIDTH_X16 |=> !flit_valid);
 
+  width_at_training_or_switch :
+  assert property (!$past(
+      rst
+  ) && $changed(
+      width_q
+  ) |-> $past(
+      desk_valid && desk_ts_first
+  ) || switch_pulse);
+
+  // ==========================================================================
+  // Ready lanes
+  // ==========================================================================
+  // Tracked here from the deskew outputs alone, apart from the framing logic
+
+  logic [LANES-1:0] data_lanes;
+  logic             word_taken;
+  logic             word_last;
+  logic             word_unready;
+  logic             flit_unready;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      data_lanes[lane] = width_lanes(width_q) > lane;
+    end
+  end
+
+  assign word_taken   = desk_valid && framed && desk_ready[0] && !desk_ts_first;
+  assign word_last    = 32'(index) == (FLIT_BITS / WORD_BITS >> width_q) - 1;
+  assign word_unready = |(data_lanes & ~desk_ready);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flit_unready <= 1'b0;
+    end else if (desk_valid && (!desk_ready[0] || desk_ts_first)) begin
+      flit_unready <= 1'b0;
+    end else if (word_taken) begin
+      flit_unready <= (flit_unready || word_unready) && !word_last;
+    end
+  end
+
+  flit_from_ready_lanes :
+  assert property (flit_valid |-> $past(word_taken && !flit_unready && !word_unready));
+
+  // ==========================================================================
+  // Width switch
+  // ==========================================================================
+
+  logic switch_seen;
+  logic seq_owed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      switch_seen <= 1'b0;
+      seq_owed    <= 1'b0;
+    end else begin
+      switch_seen <= switch_arm && (switch_seen || switch_pulse);
+      seq_owed    <= switch_pulse || (seq_owed && !switch_seq_valid);
+    end
+  end
+
+  header_latency :
+  assert property (peer_valid |-> $past(flit_valid, PEER_LATENCY));
+
+  switch_when_armed :
+  assert property (switch_pulse |-> $past(switch_arm));
+
+  switch_once_per_arm :
+  assert property (switch_pulse |-> !switch_seen);
+
+  switch_to_granted_width :
+  assert property (switch_pulse |-> width_q == $past(rx_width_next));
+
+  seq_after_switch :
+  assert property (switch_seq_valid |-> seq_owed);
+
   // ==========================================================================
   // Status
   // ==========================================================================
@@ -62,17 +144,24 @@ module jj_lane_rx_chk
 endmodule
 
 bind jj_lane_rx jj_lane_rx_chk #(
-    .LANES(LANES)
+    .LANES       (LANES),
+    .PEER_LATENCY(PEER_LATENCY)
 ) u_jj_lane_rx_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .desk_valid   (desk_valid),
-    .desk_ts_first(desk_ts[0]),
-    .framed       (framed),
-    .index        (index),
-    .width_q      (width_q),
-    .rx_width     (ctl.rx_width),
-    .flit_valid   (flit_valid),
-    .flit_drop    (flit_drop),
-    .rx_aligned   (ctl.rx_aligned)
+    .clk             (clk),
+    .rst             (rst),
+    .desk_valid      (desk_valid),
+    .desk_ready      (desk_ready),
+    .desk_ts_first   (desk_ts[0]),
+    .framed          (framed),
+    .index           (index),
+    .width_q         (width_q),
+    .rx_width        (ctl.rx_width),
+    .rx_width_next   (ctl.rx_width_next),
+    .flit_valid      (flit_valid),
+    .flit_drop       (flit_drop),
+    .rx_aligned      (ctl.rx_aligned),
+    .peer_valid      (peer.valid),
+    .switch_arm      (ctl.rx_switch_arm),
+    .switch_pulse    (ctl.rx_switch),
+    .switch_seq_valid(ctl.rx_switch_seq_valid)
 );

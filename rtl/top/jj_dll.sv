@@ -331,6 +331,7 @@ module jj_dll
       .phy_rx_lane_up(rx_lane_up),
       .rx            (rx_flit.src),
       .ctl           (lane_ctl.rx),
+      .peer          (peer.dst),
       .ts_lanes      (rx_ts_lanes),
       .lane_fault    (rx_lane_fault),
       .flit_drop     (rx_flit_drop)

@@ -40,6 +40,13 @@ module jj_lane_rx_tb
     input logic [          LANES-1:0] phy_rx_lane_up,
 
     input  logic [WIDTH_CODE_BITS-1:0] rx_width,
+    input  logic [WIDTH_CODE_BITS-1:0] rx_width_next,
+    input  logic                       rx_switch_arm,
+    output logic                       rx_switch,
+    output logic                       rx_switch_seq_valid,
+    output logic [       SEQ_BITS-1:0] rx_switch_seq,
+    input  logic                       peer_valid,
+    input  logic [       HDR_BITS-1:0] peer_hdr,
     output logic                       rx_valid,
     output logic [      FLIT_BITS-1:0] rx_flit,
     output logic [      MAX_LANES-1:0] rx_aligned,
@@ -57,35 +64,42 @@ module jj_lane_rx_tb
   jj_stamp_if stamp ();
   jj_lane_ctl_if ctl ();
   jj_rx_flit_if rx ();
+  jj_peer_if peer ();
 
-  assign enc.valid         = enc_valid;
-  assign enc.flit          = enc_flit;
-  assign enc.replay        = enc_replay;
-  assign enc_pop           = enc.pop;
+  assign enc.valid           = enc_valid;
+  assign enc.flit            = enc_flit;
+  assign enc.replay          = enc_replay;
+  assign enc_pop             = enc.pop;
 
-  assign stamp.ack         = stamp_ack;
-  assign stamp.msg         = stamp_msg;
-  assign stamp_take        = stamp.take;
-  assign stamp_data        = stamp.data;
+  assign stamp.ack           = stamp_ack;
+  assign stamp.msg           = stamp_msg;
+  assign stamp_take          = stamp.take;
+  assign stamp_data          = stamp.data;
 
-  assign ctl.tx_width      = width_e'(tx_width);
-  assign ctl.tx_train      = tx_train;
-  assign ctl.tx_live       = tx_live;
-  assign ctl.tx_depth      = depth_code_e'(tx_depth);
-  assign ctl.tx_flits      = tx_flits;
-  assign ctl.rx_width      = width_e'(rx_width);
-  assign ctl.rx_width_next = width_e'(rx_width);
-  assign ctl.rx_switch_arm = 1'b0;
-  assign ctl.tx_width_next = width_e'(tx_width);
-  assign ctl.tx_switch_arm = 1'b0;
+  assign ctl.tx_width        = width_e'(tx_width);
+  assign ctl.tx_train        = tx_train;
+  assign ctl.tx_live         = tx_live;
+  assign ctl.tx_depth        = depth_code_e'(tx_depth);
+  assign ctl.tx_flits        = tx_flits;
+  assign ctl.rx_width        = width_e'(rx_width);
+  assign ctl.rx_width_next   = width_e'(rx_width_next);
+  assign ctl.rx_switch_arm   = rx_switch_arm;
+  assign ctl.tx_width_next   = width_e'(tx_width);
+  assign ctl.tx_switch_arm   = 1'b0;
 
-  assign rx_valid          = rx.valid;
-  assign rx_flit           = rx.flit;
-  assign rx_aligned        = ctl.rx_aligned;
-  assign rx_ts_valid       = ctl.rx_ts_valid;
-  assign rx_ts_width       = ctl.rx_ts_width;
-  assign rx_ts_depth       = ctl.rx_ts_depth;
-  assign rx_ts_live        = ctl.rx_ts_live;
+  assign rx_switch           = ctl.rx_switch;
+  assign rx_switch_seq_valid = ctl.rx_switch_seq_valid;
+  assign rx_switch_seq       = ctl.rx_switch_seq;
+  assign peer.valid          = peer_valid;
+  assign peer.hdr            = hdr_t'(peer_hdr);
+
+  assign rx_valid            = rx.valid;
+  assign rx_flit             = rx.flit;
+  assign rx_aligned          = ctl.rx_aligned;
+  assign rx_ts_valid         = ctl.rx_ts_valid;
+  assign rx_ts_width         = ctl.rx_ts_width;
+  assign rx_ts_depth         = ctl.rx_ts_depth;
+  assign rx_ts_live          = ctl.rx_ts_live;
 
   jj_lane_tx #(
       .LANES(LANES)
@@ -113,6 +127,7 @@ module jj_lane_rx_tb
       .phy_rx_lane_up(phy_rx_lane_up),
       .rx            (rx),
       .ctl           (ctl),
+      .peer          (peer),
       .ts_lanes      (ts_lanes),
       .lane_fault    (lane_fault),
       .flit_drop     (flit_drop)

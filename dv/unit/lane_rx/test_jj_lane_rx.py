@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/common/jj_stamp_if.sv",
     "rtl/common/jj_lane_ctl_if.sv",
     "rtl/common/jj_rx_flit_if.sv",
+    "rtl/common/jj_peer_if.sv",
     "rtl/tx/jj_lane_tx.sv",
     "rtl/tx/jj_lane_tx_chk.sv",
     "rtl/rx/jj_lane_align.sv",
@@ -73,14 +74,20 @@ class Harness:
         self.flit_gaps = 0
         self.faults = None
         self.lossy = False
+        self.blind = False
+
+    def drive_switch(self):
+        """Switch inputs stay idle unless a test drives them."""
 
     def drive_idle(self):
         dut = self.dut
         for name in ("enc_valid", "enc_flit", "enc_replay", "stamp_ack", "stamp_msg", "tx_train",
-                     "tx_flits", "tx_live", "tx_depth", "phy_tx_strobe", "phy_rx_valid", "phy_rx_data"):
+                     "tx_flits", "tx_live", "tx_depth", "phy_tx_strobe", "phy_rx_valid", "phy_rx_data",
+                     "rx_switch_arm", "peer_valid", "peer_hdr"):
             getattr(dut, name).value = 0
         dut.tx_width.value = 1
         dut.rx_width.value = 1
+        dut.rx_width_next.value = 1
         dut.phy_rx_lane_up.value = 0
 
     async def start(self):
@@ -104,6 +111,8 @@ class Harness:
     def check_flit(self, valid, flit):
         if not valid:
             self.flit_gaps += 1
+            return
+        if self.blind:
             return
         assert self.sent, "flit out of the receiver that was never sent"
         if self.lossy:
@@ -180,6 +189,7 @@ class PeerHarness(Harness):
         dut.phy_rx_valid.value = valid
         dut.phy_rx_lane_up.value = self.lane_up
         dut.rx_width.value = lm.WIDTH_CODES[self.rx_width]
+        self.drive_switch()
         if valid:
             words = self.peer.step()
             dut.phy_rx_data.value = pack(channel.push(word) for channel, word in zip(self.channels, words))
@@ -392,6 +402,356 @@ async def data_lane_lost(dut):
         harness.peer.train = lane_set(mask(width))
         await harness.run(40)
         assert not harness.sent
+    dut._log.info("stats %s", dict(harness.stats))
+
+
+# ============================================================================
+# Width switch
+# ============================================================================
+
+PEER_LATENCY = 6
+COUNT_START = 31
+WIDTH_SWITCH = 4
+SWITCH_TIMEOUT = 1200
+
+
+def countdown_msg(count):
+    return (WIDTH_SWITCH << 5) | count
+
+
+class SwitchTransmitter(lm.LaneTransmitter):
+    """Lane transmitter model with the countdown and switch flit.
+
+    A requested switch starts its countdown at the first flit from which the
+    switch flit lands on a wire-word count that is a multiple of eight.
+    Returning lanes leave training at the switch flit.
+    """
+
+    def __init__(self, lanes, next_flit, **kwargs):
+        super().__init__(lanes, next_flit, **kwargs)
+        self.switch_to = None
+        self.countdown = 0
+        self.switch_next = False
+
+    def step(self):
+        if self.wcount % lm.TS_SEQ_WORDS == 0 and self.index == 0:
+            if not self.flits_now:
+                self.width_now = self.width
+            self.train_now = set(self.train)
+            self.flits_now = self.flits
+        reseed = int(self.wcount % lm.TS_SEQ_WORDS == lm.TS_SEQ_WORDS - 1)
+        if self.flits_now and self.index == 0:
+            words = lm.CHUNKS // self.width_now
+            count = None
+            switch = False
+            if self.switch_next:
+                assert self.wcount % lm.TS_SEQ_WORDS == 0
+                self.width_now = self.width = self.switch_to
+                self.train -= set(range(self.switch_to))
+                self.train_now -= set(range(self.switch_to))
+                self.switch_to = None
+                self.switch_next = False
+                switch = True
+            elif self.switch_to and not self.countdown:
+                if (self.wcount + COUNT_START * words) % lm.TS_SEQ_WORDS == 0:
+                    self.countdown = COUNT_START
+            if self.countdown:
+                count = self.countdown
+                self.countdown -= 1
+                self.switch_next = self.countdown == 0
+            self.words = lm.stripe(self.next_flit(count, switch), self.width_now)
+        out = []
+        for lane in range(self.lanes):
+            if lane in self.train_now:
+                out.append(lm.ts_build(lane, self.wcount, lm.WIDTH_CODES[self.width_now],
+                                       lm.DEPTH_CODES[self.depth], reseed, self.live))
+                if reseed:
+                    self.scrambler[lane] = lm.scr_seed(lane)
+                continue
+            word = 0
+            if self.flits_now and lane < self.width_now:
+                word = self.words[self.index][lane]
+            out.append(word ^ lm.scr_bits(self.scrambler[lane]))
+            self.scrambler[lane] = lm.scr_next(self.scrambler[lane])
+        if self.flits_now:
+            self.index = (self.index + 1) % (lm.CHUNKS // self.width_now)
+        else:
+            self.index = 0
+        self.wcount = (self.wcount + 1) % lm.WCOUNT_MODULUS
+        return out
+
+
+class SwitchHarness(PeerHarness):
+    """Plays the power manager and the RX checker around a width switch.
+
+    Every flit out of the receiver whose header is trusted comes back on the
+    peer interface PEER_LATENCY cycles later. lost holds the countdown values
+    whose flits fail their CRC check, and fail_after the number of flits from
+    the switch flit on that fail too.
+    """
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.peer = SwitchTransmitter(self.lanes, self.next_flit, depth=128, live=1)
+        self.meta = collections.deque()
+        self.peer_due = {}
+        self.arm = 0
+        self.width_next = 2
+        self.lost = set()
+        self.fail_after = 0
+        self.switch_cycle = None
+        self.switch_seq = None
+        self.switch_seen = 0
+        self.seq_seen = []
+        self.want_seq = None
+        self.after_switch = None
+
+    def next_flit(self, count=None, switch=False):
+        hdr = self.rng.getrandbits(21) << 11
+        hdr |= countdown_msg(count) if count else 0x400 | self.rng.getrandbits(10)
+        flit = (self.rng.getrandbits(lm.FLIT_BITS) & ~0xFFFFFFFF) | hdr
+        if switch:
+            self.after_switch = 0
+        trusted = count not in self.lost
+        if self.after_switch is not None:
+            trusted = self.after_switch >= self.fail_after
+            if trusted and self.want_seq is None:
+                self.want_seq = lm.flit_seq(flit)
+            self.after_switch += 1
+        if not self.resync:
+            self.sent.append(flit)
+            self.sent_cycle.append(self.cycle)
+            self.meta.append((trusted, count == 1))
+        return flit
+
+    def forget(self):
+        super().forget()
+        self.meta.clear()
+
+    def drop_sent(self):
+        super().drop_sent()
+        self.meta.popleft()
+
+    def check_flit(self, valid, flit):
+        last_old = False
+        if valid and not self.blind:
+            trusted, last_old = self.meta.popleft()
+            if trusted:
+                self.peer_due[self.cycle + PEER_LATENCY] = lm.flit_header(flit)
+        super().check_flit(valid, flit)
+        if int(self.dut.rx_switch.value):
+            assert valid and last_old, "rx_switch away from the last flit at the old width"
+
+    def drive_switch(self):
+        dut = self.dut
+        dut.rx_switch_arm.value = self.arm
+        dut.rx_width_next.value = lm.WIDTH_CODES[self.width_next]
+        hdr = self.peer_due.pop(self.cycle, None)
+        dut.peer_valid.value = int(hdr is not None)
+        dut.peer_hdr.value = hdr or 0
+
+    def sample(self):
+        super().sample()
+        dut = self.dut
+        if int(dut.rx_switch.value):
+            assert self.arm, "rx_switch while not armed"
+            self.switch_seen += 1
+            self.switch_cycle = self.cycle
+            # Power manager: new width in force and the arm dropped
+            self.rx_width = self.width_next
+            self.arm = 0
+        if int(dut.rx_switch_seq_valid.value):
+            self.seq_seen.append(int(dut.rx_switch_seq.value))
+
+    def place(self, lane, effective):
+        """Delay a lane so its words complete effective words late."""
+        if effective == 0 or self.rng.random() < 0.3:
+            self.channels[lane].set_delay(effective, 0)
+        else:
+            self.channels[lane].set_delay(effective - 1, self.rng.randrange(1, lm.WORD_BITS))
+
+    def lateness(self, lane):
+        channel = self.channels[lane]
+        return channel.skew + int(channel.offset > 0)
+
+    async def switch(self, width, expect=True, settle=300):
+        """Run one width change from the grant and check the switch."""
+        old = self.rx_width
+        self.want_seq = None
+        self.after_switch = None
+        self.seq_seen = []
+        seen = self.switch_seen
+        self.width_next = width
+        self.arm = 1
+        self.peer.switch_to = width
+        self.blind = self.resync = not expect
+        for _ in range(SWITCH_TIMEOUT):
+            await self.step()
+            if self.switch_seen > seen or (not expect and self.peer.width_now == width):
+                break
+        if not expect:
+            await self.run(200)
+            assert self.switch_seen == seen, "switch without a trusted countdown header"
+            self.arm = 0
+            return
+        assert self.switch_seen == seen + 1, f"no switch from x{old} to x{width}"
+        self.valid = lm.strobe_pattern(self.rng, "gap16")
+        await self.run(40 + lm.CHUNKS)
+        assert self.seq_seen == [self.want_seq], f"switch SEQ {self.seq_seen}, want {self.want_seq}"
+        self.after_switch = None
+        self.fail_after = 0
+        self.lost = set()
+
+        # Power manager: leaving lanes disabled once the switch is seen
+        if width < old:
+            self.lane_up &= mask(width)
+        await self.run(settle)
+
+    async def widen(self, width, spread=lm.SKEW_MAX):
+        """Returning lanes come up with new delays and train under traffic."""
+        old = self.rx_width
+        returning = mask(width) & ~mask(old)
+        data = [self.lateness(lane) for lane in range(old)]
+        low = max(0, max(data) - spread)
+        high = min(lm.SKEW_MAX, min(data) + spread)
+        self.lane_up &= ~returning
+        await self.run(2)
+        for index, lane in enumerate(lane_set(returning)):
+            self.place(lane, high if index == 0 else self.rng.randint(low, high))
+        self.lane_up |= returning
+        self.peer.train |= lane_set(returning)
+        await self.wait_aligned(mask(width))
+        await self.run(100)
+
+    async def check_latency(self, width):
+        """Lane receive adds four cycles after the latest data lane."""
+        self.valid = lm.strobe_pattern(self.rng, "full")
+        await self.run(60)
+        self.latency.clear()
+        await self.run(100)
+        latest = max(self.lateness(lane) for lane in range(width))
+        want = lm.CHUNKS // width - 1 + 4 + latest
+        assert set(self.latency) == {want}, f"x{width} latency {dict(self.latency)}, want {want}"
+        self.valid = lm.strobe_pattern(self.rng, "gap16")
+        return want
+
+    async def start_at(self, width):
+        await self.start()
+        self.lane_up = mask(width)
+        for lane in range(self.lanes):
+            self.place(lane, self.rng.randint(0, 3))
+        self.valid = lm.strobe_pattern(self.rng, "gap16")
+        await self.train(width)
+        await self.run(200)
+
+    async def retrain(self, width):
+        """Training at a width after a switch the receiver missed."""
+        self.blind = True
+        self.resync = True
+        self.arm = 0
+        self.peer.flits = False
+        self.peer.width = width
+        self.peer.train = lane_set(mask(width))
+        self.rx_width = width
+        self.lane_up &= mask(width)
+        await self.run(200)
+        self.forget()
+        self.peer_due.clear()
+        self.blind = False
+        self.resync = False
+        self.peer.flits = True
+        self.peer.train = set()
+        await self.run(200)
+
+
+def switch_plan(lanes):
+    """Every step up and down, then direct jumps."""
+    widths = lm.widths_for(lanes)
+    plan = widths[1:] + widths[-2::-1]
+    if len(widths) > 2:
+        plan += [widths[-1], widths[0], widths[-2], widths[0], widths[-1], widths[1]]
+    return plan
+
+
+@cocotb.test()
+async def switch_at_every_step(dut):
+    """Returning lanes train under traffic, and every switch keeps every flit.
+
+    Returning lanes are often the latest, so a later narrowing must shrink
+    the deskew delay to what the remaining lanes need.
+    """
+    harness = SwitchHarness(dut, seed=808)
+    await harness.start_at(2)
+    for width in switch_plan(harness.lanes):
+        old = harness.rx_width
+        before = None
+        if width > old:
+            await harness.widen(width)
+        else:
+            before = await harness.check_latency(old) - lm.CHUNKS // old
+        await harness.switch(width)
+        after = await harness.check_latency(width) - lm.CHUNKS // width
+        harness.stats[f"x{old}-x{width}"] += 1
+        if before is not None and after < before:
+            harness.stats["shrunk"] += 1
+    dut._log.info("stats %s", dict(harness.stats))
+    assert harness.stats["shrunk"] >= 1
+    assert not harness.stats["dropped"]
+
+
+@cocotb.test()
+async def switch_with_lost_headers(dut):
+    """Countdown headers partly lost, and a switch flit that fails its check."""
+    harness = SwitchHarness(dut, seed=909)
+    lanes = harness.lanes
+    await harness.start_at(lanes)
+    for round_index in range(6):
+        width = lanes // 2 if harness.rx_width == lanes else lanes
+        if width > harness.rx_width:
+            await harness.widen(width)
+        keep = harness.rng.randint(12, COUNT_START)
+        harness.lost = set(range(1, COUNT_START + 1)) - {keep} - set(harness.rng.sample(range(1, 32), 4))
+        harness.fail_after = [0, 1, 3][round_index % 3]
+        harness.valid = lm.strobe_pattern(harness.rng, ["gap16", "random", "full"][round_index % 3])
+        await harness.switch(width)
+        await harness.check_latency(width)
+    dut._log.info("stats %s", dict(harness.stats))
+
+
+@cocotb.test()
+async def latest_usable_header(dut):
+    """The last countdown header that still places the switch, at full width.
+
+    With the header PEER_LATENCY cycles behind its flit and one register, a
+    countdown header c can act when c - 1 exceeds the flits framed in the
+    seven cycles after its own.
+    """
+    harness = SwitchHarness(dut, seed=111)
+    lanes = harness.lanes
+    await harness.start_at(lanes)
+    harness.valid = lm.strobe_pattern(harness.rng, "full")
+    words = lm.CHUNKS // lanes
+    first = (PEER_LATENCY + 1) // words + 2
+    dut._log.info("x%d: countdown %d and above act", lanes, first)
+    if lanes == 16:
+        assert COUNT_START - first + 1 >= 8, "fewer than eight countdown headers act at x16"
+
+    # Only the latest usable header trusted
+    harness.lost = set(range(1, COUNT_START + 1)) - {first}
+    await harness.switch(lanes // 2)
+    await harness.widen(lanes)
+    harness.valid = lm.strobe_pattern(harness.rng, "full")
+    harness.lost = set(range(1, COUNT_START + 1)) - {first}
+    await harness.switch(lanes)
+
+    # One header too late, then none at all: the receiver keeps its width
+    for kept in ({first - 1}, set()):
+        harness.lost = set(range(1, COUNT_START + 1)) - kept
+        await harness.switch(lanes // 2, expect=False)
+        await harness.retrain(lanes // 2)
+        await harness.widen(lanes)
+        harness.lost = set()
+        await harness.switch(lanes)
     dut._log.info("stats %s", dict(harness.stats))
 
 

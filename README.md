@@ -77,5 +77,4 @@ The items below are open in this version. Each has its reason.
 | Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
 | Top-level core reset | The core-reset cases of `test_reset_alone` check delivery and the wire rules after the link-down, and not the counters, credits or interrupts after it. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are tested on the register block alone, not in the running link. |
-| Deskew after narrowing | The deskew delay never shrinks while any lane stays up, so up to 8 cycles of extra RX latency can remain after lanes drop. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang and Verible of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
