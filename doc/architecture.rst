@@ -145,9 +145,9 @@ The message scheduler recomputes the MSG every cycle from the state of the cycle
 3.4 Lane receive
 ----------------
 
-Each lane has its own bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word with the lane's own number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training.
+Each lane has its own bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word with the lane's own number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training. The search and the data path each use one 128-bit funnel shifter, built with the largest step first so that every stage is only as wide as the later stages need.
 
-The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a line of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles, and the RX latency is back at its x16 figure once it ends.
+The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a shift register of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles, and the RX latency is back at its x16 figure once it ends.
 
 The descrambler, framing and destriping follow. The framing counts words per flit at the width in force, and the width is taken from rx_width at every training word on lane 0 and from rx_width_next at the switch flit.
 
@@ -167,7 +167,20 @@ rx_switch_seq_valid  One cycle, with rx_switch_seq set to the SEQ of the first
                      after it.
 ===================  =============================================================
 
-The window, rotated word, deskew line, deskew output and descrambler of each lane run from a gated copy of the core clock (``jj_clock_gate``). The enable is a register that follows the lane's phy_rx_lane_up (already masked by phy_rx_lane_en) one cycle late and is set during reset, so the gated registers take their reset. A disabled lane therefore holds its datapath registers still.
+The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en, so a disabled lane holds all of them still.
+
+===========  =========================================  ==========================================
+Clock        Enable register                            Registers
+===========  =========================================  ==========================================
+Lane         phy_rx_lane_up one cycle late, set during  PHY input window, deskew output register,
+             reset so the gated registers take their    descrambler
+             reset
+Rotation     phy_rx_valid and phy_rx_lane_up one cycle  Rotated word
+             late
+Line         The rotation enable one cycle late         Deskew shift register
+===========  =========================================  ==========================================
+
+Because the rotation and line clocks run only for a valid word, those registers need no load enable.
 
 4 Memories
 ==========

@@ -10,6 +10,7 @@ module jj_lane_align
     input logic clk,
     input logic rst,
     input logic lane_clk,
+    input logic rotate_clk,
 
     input logic  lane_up,
     input logic  in_valid,
@@ -24,8 +25,20 @@ module jj_lane_align
   localparam int unsigned ROT_BITS = $clog2(WORD_BITS);
   localparam int unsigned TS_LANE_LSB = $bits(TS_SYNC);
 
-  function automatic logic [ROT_BITS:0] shift(input logic [ROT_BITS-1:0] rot);
-    return {rot == '0, rot};
+  localparam int unsigned SPAN_BITS = 2 * WORD_BITS - 1;
+
+  // Bits [amount +: WORD_BITS] of the span, largest step first, so that each
+  // stage is only as wide as the stages after it need
+  function automatic word_t funnel(input logic [SPAN_BITS-1:0] bits,
+                                   input logic [ROT_BITS-1:0] amount);
+    logic [SPAN_BITS-1:0] stage;
+    stage = bits;
+    for (int step = ROT_BITS - 1; step >= 0; step--) begin
+      if (amount[step]) begin
+        stage = stage >> (1 << step);
+      end
+    end
+    return stage[WORD_BITS-1:0];
   endfunction
 
   // ==========================================================================
@@ -34,21 +47,22 @@ module jj_lane_align
   // The two latest valid words form the window, the older one in the low
   // half, so rotation r picks the word that starts r bits into the window.
   // Rotation 0 stands for 128, the newest word whole, so a lane with no bit
-  // offset waits for no extra word. The window and the rotated word run from
-  // the lane's gated clock.
+  // offset waits for no extra word. Bit 0 of the window is never picked, so
+  // the span leaves it out and rotation r shifts the span by r - 1. The
+  // window runs from the lane's gated clock.
 
-  word_t                   current;
-  word_t                   previous;
-  logic  [2*WORD_BITS-1:0] window;
+  word_t                 current;
+  logic  [WORD_BITS-1:1] previous;
+  logic  [SPAN_BITS-1:0] span;
 
   always_ff @(posedge lane_clk) begin
     if (in_valid) begin
       current  <= in_word;
-      previous <= current;
+      previous <= current[WORD_BITS-1:1];
     end
   end
 
-  assign window = {current, previous};
+  assign span = {current, previous};
 
   // ==========================================================================
   // Rotation search
@@ -64,7 +78,7 @@ module jj_lane_align
   logic                 search_hit;
   logic  [ROT_BITS-1:0] rotation;
 
-  assign search_word = WORD_BITS'(window >> shift(search_rot));
+  assign search_word = funnel(span, search_rot - 1'b1);
   assign search_sync = ts_is_valid(search_word);
   assign search_hit  = search_sync && search_word[TS_LANE_LSB+:LANE_ID_BITS] == LANE_ID_BITS'(LANE);
 
@@ -101,10 +115,9 @@ module jj_lane_align
   // Bit rotation
   // ==========================================================================
 
-  always_ff @(posedge lane_clk) begin
-    if (window_valid) begin
-      out_word <= WORD_BITS'(window >> shift(rotation));
-    end
+  // The rotation clock runs only with window_valid on a lane that is up
+  always_ff @(posedge rotate_clk) begin
+    out_word <= funnel(span, rotation - 1'b1);
   end
 
 endmodule

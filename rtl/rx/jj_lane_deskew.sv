@@ -10,6 +10,7 @@ module jj_lane_deskew
     input logic             clk,
     input logic             rst,
     input logic [LANES-1:0] lane_clk,
+    input logic [LANES-1:0] line_clk,
 
     input logic              in_valid,
     input word_t [LANES-1:0] in_word,
@@ -133,32 +134,23 @@ module jj_lane_deskew
   // ==========================================================================
   // Delay lines
   // ==========================================================================
-  // Eight stored words per lane. Delay 0 takes the incoming word, and delay 8
-  // reads the slot that is being overwritten in the same cycle. The line and
-  // output register of a lane run from its own gated clock.
-
-  logic [LINE_SLOT_BITS-1:0] write_slot;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      write_slot <= '0;
-    end else if (in_valid) begin
-      write_slot <= write_slot + 1'b1;
-    end
-  end
+  // Eight stored words per lane, newest first. Delay 0 takes the incoming
+  // word and delay d the stored word d - 1. The line shifts on its own gated
+  // clock, which runs only for a valid word on a lane that is up, so the
+  // line needs no write enables. The output register runs from the lane's
+  // clock.
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [   WCOUNT_BITS-1:0]                 offset;
-    delay_t                                           fresh;
-    delay_t                                           held;
-    delay_t                                           shrunk;
-    logic        [      SKEW_MAX-1:0][ENTRY_BITS-1:0] line;
-    logic        [    ENTRY_BITS-1:0]                 entry;
-    logic        [    ENTRY_BITS-1:0]                 tap;
-    logic        [LINE_SLOT_BITS-1:0]                 read_slot;
-    logic                                             seeded;
-    logic                                             marker;
-    logic                                             moved;
+    logic signed [WCOUNT_BITS-1:0]                 offset;
+    delay_t                                        fresh;
+    delay_t                                        held;
+    delay_t                                        shrunk;
+    logic        [   SKEW_MAX-1:0][ENTRY_BITS-1:0] line;
+    logic        [ ENTRY_BITS-1:0]                 entry;
+    logic        [ ENTRY_BITS-1:0]                 tap;
+    logic                                          seeded;
+    logic                                          marker;
+    logic                                          moved;
 
     // Delay from the training word count
     assign offset = $signed(fields[lane].wcount - ref_now);
@@ -191,14 +183,11 @@ module jj_lane_deskew
     end
 
     // Delay line and output register
-    assign entry     = {is_ts[lane], fields[lane].reseed, in_word[lane]};
-    assign read_slot = write_slot - LINE_SLOT_BITS'(delay[lane]);
-    assign tap       = delay[lane] <= 0 ? entry : line[read_slot];
+    assign entry = {is_ts[lane], fields[lane].reseed, in_word[lane]};
+    assign tap   = delay[lane] <= 0 ? entry : line[LINE_SLOT_BITS'(delay[lane]-1)];
 
-    always_ff @(posedge lane_clk[lane]) begin
-      if (in_valid) begin
-        line[write_slot] <= entry;
-      end
+    always_ff @(posedge line_clk[lane]) begin
+      line <= {line[SKEW_MAX-2:0], entry};
     end
 
     logic [ENTRY_BITS-1:0] out_entry;

@@ -41,26 +41,50 @@ module jj_lane_rx
   // ==========================================================================
   // Lane clocks
   // ==========================================================================
-  // The enable is high through reset, so the gated registers take their
-  // reset, and it follows phy_rx_lane_up one cycle late.
+  // Three gated clocks per lane: the lane clock follows phy_rx_lane_up one
+  // cycle late and is on through reset, so the gated registers take their
+  // reset. The rotation clock runs for each valid word of a lane that is up,
+  // and the line clock one cycle after it, in step with the deskew input.
 
   logic [LANES-1:0] lane_clk_en;
+  logic [LANES-1:0] rotate_clk_en;
+  logic [LANES-1:0] line_clk_en;
   logic [LANES-1:0] lane_clk;
+  logic [LANES-1:0] rotate_clk;
+  logic [LANES-1:0] line_clk;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      lane_clk_en <= '1;
+      lane_clk_en   <= '1;
+      rotate_clk_en <= '0;
+      line_clk_en   <= '0;
     end else begin
-      lane_clk_en <= phy_rx_lane_up;
+      lane_clk_en   <= phy_rx_lane_up;
+      rotate_clk_en <= phy_rx_valid ? phy_rx_lane_up : '0;
+      line_clk_en   <= rotate_clk_en;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_gate
-    jj_clock_gate u_gate (
+    jj_clock_gate u_lane_gate (
         .clk      (clk),
         .en       (lane_clk_en[lane]),
         .test_en  (1'b0),
         .clk_gated(lane_clk[lane])
+    );
+
+    jj_clock_gate u_rotate_gate (
+        .clk      (clk),
+        .en       (rotate_clk_en[lane]),
+        .test_en  (1'b0),
+        .clk_gated(rotate_clk[lane])
+    );
+
+    jj_clock_gate u_line_gate (
+        .clk      (clk),
+        .en       (line_clk_en[lane]),
+        .test_en  (1'b0),
+        .clk_gated(line_clk[lane])
     );
   end
 
@@ -92,6 +116,7 @@ module jj_lane_rx
         .clk         (clk),
         .rst         (rst),
         .lane_clk    (lane_clk[lane]),
+        .rotate_clk  (rotate_clk[lane]),
         .lane_up     (phy_rx_lane_up[lane]),
         .in_valid    (phy_rx_valid),
         .in_word     (phy_rx_data[lane*WORD_BITS+:WORD_BITS]),
@@ -118,6 +143,7 @@ module jj_lane_rx
       .clk       (clk),
       .rst       (rst),
       .lane_clk  (lane_clk),
+      .line_clk  (line_clk),
       .in_valid  (rotated_valid),
       .in_word   (rotated),
       .aligned   (aligned),
