@@ -145,13 +145,13 @@ The message scheduler recomputes the MSG every cycle from the state of the cycle
 3.4 Lane receive
 ----------------
 
-Each lane has its own bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word with the lane's own number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training. The search and the data path each use one 128-bit funnel shifter, built with the largest step first so that every stage is only as wide as the later stages need.
+Each lane has a bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word that carries the lane number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training. The search and the data path each use one 128-bit funnel shifter, built with the largest step first so that every stage is only as wide as the later stages need.
 
-The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a shift register of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles, and the RX latency is back at its x16 figure once it ends.
+The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a shift register of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles. After it the RX latency includes only the skew of the remaining lanes.
 
 The descrambler, framing and destriping follow. The framing counts words per flit at the width in force, and the width is taken from rx_width at every training word on lane 0 and from rx_width_next at the switch flit.
 
-A trusted header reaches the peer interface a fixed 6 cycles (``PEER_LATENCY``) after its flit leaves lane receive, 2 in the FEC decoder, 3 in the CRC engine and 1 at the sequence check. Lane receive registers every trusted WIDTH_SWITCH header once more, subtracts the flit ends framed in the 7 cycles since that header's own flit and loads the number of flit ends still to come before the switch flit. It acts only while rx_switch_arm is high, and a header that arrives too late to place the switch leaves the count alone. At x16 with a PHY word in every cycle, a header with countdown 9 or above still places the switch, so 23 of the 31 countdown headers are usable. The table below lists the switch outputs towards the power manager.
+A trusted header reaches the peer interface a fixed 6 cycles (``PEER_LATENCY``) after its flit leaves lane receive, 2 in the FEC decoder, 3 in the CRC engine and 1 at the sequence check. Lane receive registers every trusted WIDTH_SWITCH header once more, subtracts the flit ends framed in the 7 cycles since the flit that carried it and loads the number of flit ends still to come before the switch flit. It acts only while rx_switch_arm is high, and a header that arrives too late to place the switch leaves the count alone. At x16 with a PHY word in every cycle, a header with countdown 9 or above still places the switch, so 23 of the 31 countdown headers are usable. The table below lists the switch outputs towards the power manager.
 
 ===================  =============================================================
 Signal               Cycle
