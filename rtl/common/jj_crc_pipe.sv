@@ -11,7 +11,8 @@ module jj_crc_pipe
     input logic clk,
     input logic rst,
 
-    // Flit bits 1951:0 in, with side data carried alongside
+    // Flit bits 1951:0 in, with side data carried alongside. in_valid must
+    // come straight from a register, because it opens the first stage clock.
     input logic                     in_valid,
     input logic [CRC_SPAN_BITS-1:0] in_span,
     input logic [    SIDE_BITS-1:0] in_side,
@@ -38,11 +39,13 @@ module jj_crc_pipe
   localparam int unsigned STAGES = 3;
 
   logic [  STAGES-1:0]                    valid_q;
+  logic [  STAGES-1:0]                    stage_open;
+  logic [  STAGES-1:0]                    stage_clk;
   logic [CRC_BITS-1:0][     SEGMENTS-1:0] segment_q;
   logic [CRC_BITS-1:0][       GROUPS-1:0] group_q;
   crc_t                                   crc_q;
-  logic [  STAGES-1:0][CRC_SPAN_BITS-1:0] span_q;
-  logic [  STAGES-1:0][    SIDE_BITS-1:0] side_q;
+  logic [    STAGES:0][CRC_SPAN_BITS-1:0] span_chain;
+  logic [    STAGES:0][    SIDE_BITS-1:0] side_chain;
 
   // ==========================================================================
   // Stage valids and enables
@@ -56,22 +59,36 @@ module jj_crc_pipe
     end
   end
 
-  assign stage_en = rst ? '0 : {valid_q[1:0], in_valid};
+  assign stage_en   = rst ? '0 : {valid_q[1:0], in_valid};
+
+  // ==========================================================================
+  // Stage clocks
+  // ==========================================================================
+  // Each gate opens on the registered valid ahead of its stage. The stage
+  // registers have no load enable, so a reset cycle with a valid still loads
+  // them, which is harmless because they carry no control state.
+
+  assign stage_open = {valid_q[1:0], in_valid};
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_gate
+    jj_clock_gate u_gate (
+        .clk      (clk),
+        .en       (stage_open[stage]),
+        .test_en  (1'b0),
+        .clk_gated(stage_clk[stage])
+    );
+  end
 
   // ==========================================================================
   // Stage 1: segment parities
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (stage_en[0]) begin
-      for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
-        for (int segment = 0; segment < SEGMENTS; segment++) begin
-          segment_q[bit_index][segment] <= ^(in_span[segment*SEGMENT_BITS+:SEGMENT_BITS] &
-                                              CRC_ROW[bit_index][segment*SEGMENT_BITS+:SEGMENT_BITS]);
-        end
+  always_ff @(posedge stage_clk[0]) begin
+    for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
+      for (int segment = 0; segment < SEGMENTS; segment++) begin
+        segment_q[bit_index][segment] <= ^(in_span[segment*SEGMENT_BITS+:SEGMENT_BITS] &
+                                            CRC_ROW[bit_index][segment*SEGMENT_BITS+:SEGMENT_BITS]);
       end
-      span_q[0] <= in_span;
-      side_q[0] <= in_side;
     end
   end
 
@@ -79,15 +96,11 @@ module jj_crc_pipe
   // Stage 2: group parities
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (stage_en[1]) begin
-      for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
-        for (int group = 0; group < GROUPS; group++) begin
-          group_q[bit_index][group] <= ^segment_q[bit_index][group*GROUP_SEGMENTS+:GROUP_SEGMENTS];
-        end
+  always_ff @(posedge stage_clk[1]) begin
+    for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_q[bit_index][group] <= ^segment_q[bit_index][group*GROUP_SEGMENTS+:GROUP_SEGMENTS];
       end
-      span_q[1] <= span_q[0];
-      side_q[1] <= side_q[0];
     end
   end
 
@@ -95,19 +108,35 @@ module jj_crc_pipe
   // Stage 3: CRC bits
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (stage_en[2]) begin
-      for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
-        crc_q[bit_index] <= CRC_ZERO[bit_index] ^ (^group_q[bit_index]);
-      end
-      span_q[2] <= span_q[1];
-      side_q[2] <= side_q[1];
+  always_ff @(posedge stage_clk[2]) begin
+    for (int bit_index = 0; bit_index < CRC_BITS; bit_index++) begin
+      crc_q[bit_index] <= CRC_ZERO[bit_index] ^ (^group_q[bit_index]);
     end
   end
 
+  // ==========================================================================
+  // Span and side data
+  // ==========================================================================
+
+  assign span_chain[0] = in_span;
+  assign side_chain[0] = in_side;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_carry
+    logic [CRC_SPAN_BITS-1:0] span_q;
+    logic [    SIDE_BITS-1:0] side_q;
+
+    always_ff @(posedge stage_clk[stage]) begin
+      span_q <= span_chain[stage];
+      side_q <= side_chain[stage];
+    end
+
+    assign span_chain[stage+1] = span_q;
+    assign side_chain[stage+1] = side_q;
+  end
+
   assign out_valid = valid_q[STAGES-1];
-  assign out_span  = span_q[STAGES-1];
-  assign out_side  = side_q[STAGES-1];
+  assign out_span  = span_chain[STAGES];
+  assign out_side  = side_chain[STAGES];
   assign out_crc   = crc_q;
 
 endmodule

@@ -9,6 +9,7 @@ module jj_crc_pipe_chk
     input logic       rst,
     input logic       in_valid,
     input logic [2:0] stage_en,
+    input logic [2:0] stage_open,
     input logic       out_valid,
     input crc_t       out_crc
 );
@@ -41,6 +42,16 @@ module jj_crc_pipe_chk
   output_follows :
   assert property (armed_q |-> out_valid == $past(stage_en[2]));
 
+  // Stage clock gates
+  gates_known :
+  assert property (!$isunknown(stage_open));
+
+  gate_open_on_load :
+  assert property ((stage_en & ~stage_open) == '0);
+
+  gate_enable_registered :
+  assert property (armed_q |-> stage_open[2:1] == $past(stage_en[1:0]));
+
   // Result
   crc_known :
   assert property (out_valid |-> !$isunknown(out_crc));
@@ -48,10 +59,11 @@ module jj_crc_pipe_chk
 endmodule
 
 bind jj_crc_pipe jj_crc_pipe_chk u_jj_crc_pipe_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .in_valid (in_valid),
-    .stage_en (stage_en),
-    .out_valid(out_valid),
-    .out_crc  (out_crc)
+    .clk       (clk),
+    .rst       (rst),
+    .in_valid  (in_valid),
+    .stage_en  (stage_en),
+    .stage_open(stage_open),
+    .out_valid (out_valid),
+    .out_crc   (out_crc)
 );

@@ -15,6 +15,24 @@ interface jj_dec_flit_if;
   logic  [1:0] corrected;
   logic        uncorrectable;
 
-  modport src(output valid, output flit, output null_flit, output corrected, output uncorrectable);
-  modport dst(input valid, input flit, input null_flit, input corrected, input uncorrectable);
+  // Neither clean null nor uncorrectable, so the CRC engine takes it. It is
+  // a register output, because it opens the first CRC stage clock.
+  logic        crc_take;
+
+  modport src(
+      output valid,
+      output flit,
+      output null_flit,
+      output corrected,
+      output uncorrectable,
+      output crc_take
+  );
+  modport dst(
+      input valid,
+      input flit,
+      input null_flit,
+      input corrected,
+      input uncorrectable,
+      input crc_take
+  );
 endinterface

@@ -34,8 +34,11 @@ module jj_fec_dec
   logic  [ SYN_BITS-1:0][SEGMENTS-1:0] syn_segment;
   syn_t                                syndromes;
 
+  logic  [          1:0]               stage_clk;
+
   logic                                syn_valid_q;
   logic                                syn_null_q;
+  logic                                syn_engine_q;
   hdr_t                                syn_hdr_q;
   flit_t                               syn_flit_q;
   syn_t                                syn_q;
@@ -51,6 +54,7 @@ module jj_fec_dec
   flit_t                               out_flit_q;
   logic  [CODEWORDS-1:0]               corrected_q;
   logic                                uncorrectable_q;
+  logic                                crc_take_q;
 
   // ==========================================================================
   // Null bypass check
@@ -66,7 +70,7 @@ module jj_fec_dec
       (rx.flit[CRC_LSB+:CRC_BITS] == null_crc) && (rx.flit[PAR_LSB+:PAR_BITS] == null_par);
 
   assign engine_en[0] = !rst && rx.valid && !clean_null;
-  assign engine_en[1] = !rst && syn_valid_q && !syn_null_q;
+  assign engine_en[1] = !rst && syn_engine_q;
 
   // The output copy feeds only the activity counters. It is registered so
   // that the clean-null check on the input never reaches an output port.
@@ -77,6 +81,28 @@ module jj_fec_dec
       stage_en <= engine_en;
     end
   end
+
+  // ==========================================================================
+  // Stage clocks
+  // ==========================================================================
+  // The syndrome gate opens for every arriving flit, because the clean-null
+  // check needs the whole flit and is known only in the cycle of the load.
+  // A load enable inside that gate keeps a null out of the stage. The correct
+  // gate opens on the registered syndrome enable, which is exact.
+
+  jj_clock_gate u_syndrome_gate (
+      .clk      (clk),
+      .en       (rx.valid),
+      .test_en  (1'b0),
+      .clk_gated(stage_clk[0])
+  );
+
+  jj_clock_gate u_correct_gate (
+      .clk      (clk),
+      .en       (syn_engine_q),
+      .test_en  (1'b0),
+      .clk_gated(stage_clk[1])
+  );
 
   // ==========================================================================
   // Syndromes
@@ -95,11 +121,13 @@ module jj_fec_dec
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      syn_valid_q <= 1'b0;
-      syn_null_q  <= 1'b0;
+      syn_valid_q  <= 1'b0;
+      syn_null_q   <= 1'b0;
+      syn_engine_q <= 1'b0;
     end else begin
-      syn_valid_q <= rx.valid;
-      syn_null_q  <= rx.valid && clean_null;
+      syn_valid_q  <= rx.valid;
+      syn_null_q   <= rx.valid && clean_null;
+      syn_engine_q <= engine_en[0];
     end
   end
 
@@ -109,7 +137,7 @@ module jj_fec_dec
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge stage_clk[0]) begin
     if (engine_en[0]) begin
       syn_flit_q <= rx.flit;
       syn_q      <= syndromes;
@@ -162,11 +190,13 @@ module jj_fec_dec
       out_null_q      <= 1'b0;
       corrected_q     <= '0;
       uncorrectable_q <= 1'b0;
+      crc_take_q      <= 1'b0;
     end else begin
       out_valid_q     <= syn_valid_q;
       out_null_q      <= syn_valid_q && syn_null_q;
       corrected_q     <= engine_en[1] ? single_error : '0;
       uncorrectable_q <= engine_en[1] && !(&(single_error | error_free));
+      crc_take_q      <= engine_en[1] && &(single_error | error_free);
     end
   end
 
@@ -176,10 +206,9 @@ module jj_fec_dec
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (engine_en[1]) begin
-      out_flit_q <= fixed_flit;
-    end
+  // A reset cycle with the gate open still loads, which is harmless for data
+  always_ff @(posedge stage_clk[1]) begin
+    out_flit_q <= fixed_flit;
   end
 
   // ==========================================================================
@@ -195,6 +224,7 @@ module jj_fec_dec
   };
   assign dec.corrected = corrected_q;
   assign dec.uncorrectable = uncorrectable_q;
+  assign dec.crc_take = crc_take_q;
 
   assign corrected_event = corrected_q;
   assign uncorrectable_event = uncorrectable_q;

@@ -15,7 +15,9 @@ module jj_fec_dec_chk
     input logic       uncorrectable,
     input logic [1:0] stage_en,
     input logic [1:0] corrected_event,
-    input logic       uncorrectable_event
+    input logic       uncorrectable_event,
+    input logic       correct_open,
+    input logic       crc_take
 );
 
   localparam int unsigned PIPE_CYCLES = 2;
@@ -53,6 +55,19 @@ module jj_fec_dec_chk
   correct_stage_follows :
   assert property (settled_q != '0 |-> stage_en[1] == $past(stage_en[0]));
 
+  // Stage clock gates. The syndrome gate opens on rx_valid itself.
+  gates_known :
+  assert property (!$isunknown({correct_open, crc_take}));
+
+  correct_gate_open_on_load :
+  assert property (stage_en[1] |-> correct_open);
+
+  correct_gate_registered :
+  assert property (settled_q != '0 |-> correct_open == $past(stage_en[0]));
+
+  crc_take_exact :
+  assert property (crc_take == (dec_valid && !dec_null && !uncorrectable));
+
   // Order and latency, nulls included
   fixed_latency :
   assert property (settled_q == 2'(PIPE_CYCLES) |-> dec_valid == arrived_q[1]);
@@ -86,5 +101,7 @@ bind jj_fec_dec jj_fec_dec_chk u_jj_fec_dec_chk (
     .uncorrectable      (dec.uncorrectable),
     .stage_en           (engine_en),
     .corrected_event    (corrected_event),
-    .uncorrectable_event(uncorrectable_event)
+    .uncorrectable_event(uncorrectable_event),
+    .correct_open       (syn_engine_q),
+    .crc_take           (dec.crc_take)
 );

@@ -15,11 +15,14 @@ module jj_reorder_buf
     input logic rst,
     input logic link_down,
 
+    // Every bank asleep, from the power manager
+    input logic sleep_all,
+
     jj_rob_if.rob     store,
     jj_local_if.rob   status,
     jj_payload_if.src stream,
 
-    // Bank access enables one cycle late, and sleep
+    // Bank access enables one cycle late, and bank sleep
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep
 );
@@ -59,6 +62,7 @@ module jj_reorder_buf
   seq_t                      release_seq;
   seq_t                      read_seq;
   logic     [     DEPTH-1:0] present;
+  logic     [     DEPTH-1:0] present_next;
 
   logic     [    HALVES-1:0] skid_valid;
   index_t                    skid_index   [     HALVES];
@@ -72,7 +76,9 @@ module jj_reorder_buf
   logic                      return_first;
   bank_t                     return_bank  [     HALVES];
 
+  logic     [     BANKS-1:0] sleep_q;
   logic     [     BANKS-1:0] sleep_prev;
+  logic     [     BANKS-1:0] bank_ready;
 
   // ==========================================================================
   // Arrival
@@ -122,33 +128,13 @@ module jj_reorder_buf
   assign store.rel_seq  = release_seq;
 
   // ==========================================================================
-  // Bank sleep
+  // Bank access rule
   // ==========================================================================
-  // A bank is awake while it holds a flit or is the target of an arrival. It
-  // is accessed only when it was awake in the previous cycle too, so a bank
-  // that wakes for an arrival takes the flit through the skid.
+  // A bank is accessed only when it is awake and was awake in the previous
+  // cycle, so a bank that wakes for an arrival takes the flit through the
+  // skid.
 
-  logic [BANKS-1:0] live;
-
-  always_comb begin
-    live = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      live[bank_of(index_t'(i))] = live[bank_of(index_t'(i))] | present[i];
-    end
-    if (keep) begin
-      live[bank_of(write_index)] = 1'b1;
-    end
-  end
-
-  assign bank_sleep = ~live;
-
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      sleep_prev <= '1;
-    end else begin
-      sleep_prev <= bank_sleep;
-    end
-  end
+  assign bank_ready     = ~(sleep_q | sleep_prev);
 
   // ==========================================================================
   // Release reads
@@ -169,8 +155,8 @@ module jj_reorder_buf
   assign read_index = index_t'(read_seq);
   assign second_index = read_index + 1'b1;
   assign first_half = read_seq[0];
-  assign first_awake = !sleep_prev[bank_of(read_index)];
-  assign second_awake = !sleep_prev[bank_of(second_index)];
+  assign first_awake = bank_ready[bank_of(read_index)];
+  assign second_awake = bank_ready[bank_of(second_index)];
   assign room = fill_t'(QUEUE_DEPTH) - occupied;
 
   assign read_first = !clear && present[read_index] && !skid_valid[first_half] && first_awake &&
@@ -199,9 +185,9 @@ module jj_reorder_buf
   always_comb begin
     for (int half = 0; half < HALVES; half++) begin
       drain[half] = !clear && skid_valid[half] && !read_half[half] &&
-          !sleep_prev[bank_of(skid_index[half])];
+          bank_ready[bank_of(skid_index[half])];
       write_direct[half] = keep && store.wr_seq[0] == 1'(half) && !skid_valid[half] &&
-          !read_half[half] && !sleep_prev[bank_of(write_index)];
+          !read_half[half] && bank_ready[bank_of(write_index)];
       to_skid[half] = keep && store.wr_seq[0] == 1'(half) && !write_direct[half];
     end
   end
@@ -280,7 +266,7 @@ module jj_reorder_buf
         .addr (bank_addr[bank]),
         .wdata(bank_wdata[bank]),
         .rdata(bank_rdata[bank]),
-        .sleep(bank_sleep[bank])
+        .sleep(sleep_q[bank])
     );
   end
 
@@ -376,16 +362,61 @@ module jj_reorder_buf
     if (clear) begin
       present <= '0;
     end else begin
-      if (read_first) begin
-        present[read_index] <= 1'b0;
-      end
-      if (read_second) begin
-        present[second_index] <= 1'b0;
-      end
-      if (keep) begin
-        present[write_index] <= 1'b1;
-      end
+      present <= present_next;
     end
   end
+
+  // ==========================================================================
+  // Bank sleep
+  // ==========================================================================
+  // The sleep of the next cycle is decided here and registered, so the sleep
+  // pins never see the arrival compare. A bank is awake while it holds a
+  // flit, and from one cycle ahead for an announced arrival that will not go
+  // straight to the output queue.
+
+  seq_t              read_seq_next;
+  fill_t             occupied_next;
+  logic              arrival_direct;
+  logic  [BANKS-1:0] live_next;
+
+  always_comb begin
+    present_next = present;
+    if (read_first) begin
+      present_next[read_index] = 1'b0;
+    end
+    if (read_second) begin
+      present_next[second_index] = 1'b0;
+    end
+    if (keep) begin
+      present_next[write_index] = 1'b1;
+    end
+  end
+
+  assign read_seq_next = read_seq + seq_t'(direct) + seq_t'(read_first) + seq_t'(read_second);
+  assign occupied_next = queue_count + fill_t'(return_count) + fill_t'(push_direct) -
+      fill_t'(queue_pop) + fill_t'(read_first) + fill_t'(read_second);
+  assign arrival_direct = store.next_seq == read_seq_next && occupied_next < fill_t'(QUEUE_DEPTH);
+
+  always_comb begin
+    live_next = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      live_next[bank_of(index_t'(i))] = live_next[bank_of(index_t'(i))] | present_next[i];
+    end
+    if (store.next_valid && !arrival_direct) begin
+      live_next[bank_of(index_t'(store.next_seq))] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      sleep_q    <= '1;
+      sleep_prev <= '1;
+    end else begin
+      sleep_q    <= ~live_next | {BANKS{sleep_all}};
+      sleep_prev <= sleep_q;
+    end
+  end
+
+  assign bank_sleep = sleep_q;
 
 endmodule

@@ -6,7 +6,10 @@ module jj_reorder_buf_chk
   import jj_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned FILL_BITS   = 3
+    parameter int unsigned FILL_BITS   = 3,
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned BANKS       = 4,
+    parameter int unsigned ADDR_BITS   = 6
 ) (
     input logic                     clk,
     input logic                     clear,
@@ -24,7 +27,11 @@ module jj_reorder_buf_chk
     input logic     [          1:0] read_half,
     input logic                     read_second,
     input logic                     read_first,
-    input logic                     direct
+    input logic                     direct,
+    input logic     [    DEPTH-1:0] present,
+    input logic     [    BANKS-1:0] bank_sleep,
+    input logic     [    BANKS-1:0] sleep_prev,
+    input logic     [    BANKS-1:0] bank_access
 );
 
   default clocking @(posedge clk);
@@ -61,11 +68,30 @@ module jj_reorder_buf_chk
     assert property (to_skid[half] |-> !skid_valid[half] || drain[half]);
   end
 
+  // Bank sleep. A skid entry is marked present, so it counts as held.
+  logic [BANKS-1:0] holding;
+
+  always_comb begin
+    holding = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      holding[((i>>1)>>ADDR_BITS)*2+(i%2)] |= present[i];
+    end
+  end
+
+  no_sleep_with_flit :
+  assert property ((bank_sleep & holding) == '0);
+
+  access_awake_twice :
+  assert property ((bank_access & (bank_sleep | sleep_prev)) == '0);
+
 endmodule
 
 bind jj_reorder_buf jj_reorder_buf_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .FILL_BITS  (QUEUE_BITS + 1)
+    .FILL_BITS  (QUEUE_BITS + 1),
+    .DEPTH      (DEPTH),
+    .BANKS      (BANKS),
+    .ADDR_BITS  (ADDR_BITS)
 ) u_jj_reorder_buf_chk (
     .clk         (clk),
     .clear       (clear),
@@ -83,5 +109,9 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .read_half   (read_half),
     .read_second (read_second),
     .read_first  (read_first),
-    .direct      (direct)
+    .direct      (direct),
+    .present     (present),
+    .bank_sleep  (bank_sleep),
+    .sleep_prev  (sleep_prev),
+    .bank_access (bank_access)
 );

@@ -62,7 +62,8 @@ module jj_rx_check
   crc_t                     check_received;
   crc_t                     check_crc;
 
-  assign check_in = dec.valid && !clear && !dec.null_flit && !dec.uncorrectable;
+  // The decoder registers this, so it can open the first stage clock
+  assign check_in = dec.crc_take;
 
   jj_crc_pipe #(
       .SIDE_BITS(CRC_BITS)
@@ -351,6 +352,11 @@ module jj_rx_check
   assign high_seq = high;
   assign busy     = missing != '0 || request.req_valid || go_back_pending ||
       |(hole_valid & hole_pending);
+
+  // Every write is announced one cycle early, so the reorder buffer can wake
+  // its bank from a register
+  assign rob.next_valid = arrive && hdr.data;
+  assign rob.next_seq = hdr.seq;
 
   // Released flits leave the map one cycle after the release. A flit set in
   // the same cycle wins, because its slot was freed by that release.

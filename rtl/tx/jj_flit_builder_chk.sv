@@ -21,7 +21,8 @@ module jj_flit_builder_chk
     input logic                             enc_pop,
     input logic     [CREDIT_COUNT_BITS-1:0] credit,
     input logic     [                  2:0] crc_stage_en,
-    input logic                             rs_en
+    input logic                             rs_en,
+    input logic                             crc_open
 );
 
   localparam int unsigned PIPE_CYCLES = 5;
@@ -137,6 +138,12 @@ module jj_flit_builder_chk
   assert property (disable iff (rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
       {rs_en, crc_stage_en} == issued_q[PIPE_CYCLES-2:0]);
 
+  // The first CRC stage clock opens on the register of the take
+  crc_gate_registered :
+  assert property (disable iff (1'b0) armed_q |-> crc_open == $past(
+      !rst && !link_down && (new_take || rep_take)
+  ));
+
 endmodule
 
 bind jj_flit_builder jj_flit_builder_chk #(
@@ -156,5 +163,6 @@ bind jj_flit_builder jj_flit_builder_chk #(
     .enc_pop      (enc.pop),
     .credit       (credit_q),
     .crc_stage_en (crc_stage_en),
-    .rs_en        (rs_en)
+    .rs_en        (rs_en),
+    .crc_open     (select_valid_q)
 );

@@ -9,7 +9,8 @@ module jj_rs_enc
     input logic clk,
     input logic rst,
 
-    // Flit bits 2015:0, header, payload and CRC
+    // Flit bits 2015:0, header, payload and CRC. in_valid must come straight
+    // from a register, because it opens the stage clock.
     input logic                    in_valid,
     input logic [RS_SPAN_BITS-1:0] in_span,
 
@@ -34,6 +35,8 @@ module jj_rs_enc
   logic                                  valid_q;
   logic [RS_SPAN_BITS-1:0]               span_q;
   par_t                                  parity_q;
+  logic                                  stage_open;
+  logic                                  stage_clk;
 
   always_comb begin
     for (int bit_index = 0; bit_index < PAR_BITS; bit_index++) begin
@@ -59,11 +62,20 @@ module jj_rs_enc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      span_q   <= in_span;
-      parity_q <= parity;
-    end
+  // A reset cycle with a valid still loads the stage, which carries no
+  // control state
+  assign stage_open = in_valid;
+
+  jj_clock_gate u_gate (
+      .clk      (clk),
+      .en       (stage_open),
+      .test_en  (1'b0),
+      .clk_gated(stage_clk)
+  );
+
+  always_ff @(posedge stage_clk) begin
+    span_q   <= in_span;
+    parity_q <= parity;
   end
 
   assign out_valid = valid_q;

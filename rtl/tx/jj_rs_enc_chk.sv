@@ -9,6 +9,7 @@ module jj_rs_enc_chk
     input logic  rst,
     input logic  in_valid,
     input logic  en,
+    input logic  stage_open,
     input logic  out_valid,
     input flit_t out_flit
 );
@@ -24,7 +25,7 @@ module jj_rs_enc_chk
   endclocking
 
   default disable iff (rst); enable_known :
-  assert property (!$isunknown({in_valid, en, out_valid}));
+  assert property (!$isunknown({in_valid, en, stage_open, out_valid}));
 
   enable_on_input :
   assert property (en == in_valid);
@@ -35,16 +36,20 @@ module jj_rs_enc_chk
   output_follows :
   assert property (armed_q |-> out_valid == $past(en));
 
+  gate_open_on_load :
+  assert property (en |-> stage_open);
+
   flit_known :
   assert property (out_valid |-> !$isunknown(out_flit));
 
 endmodule
 
 bind jj_rs_enc jj_rs_enc_chk u_jj_rs_enc_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .in_valid (in_valid),
-    .en       (en),
-    .out_valid(out_valid),
-    .out_flit (out_flit)
+    .clk       (clk),
+    .rst       (rst),
+    .in_valid  (in_valid),
+    .en        (en),
+    .stage_open(stage_open),
+    .out_valid (out_valid),
+    .out_flit  (out_flit)
 );

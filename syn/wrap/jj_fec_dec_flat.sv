@@ -21,7 +21,8 @@ module jj_fec_dec_flat
     output flit_t dec_flit,
     output logic dec_null_flit,
     output logic [1:0] dec_corrected,
-    output logic dec_uncorrectable
+    output logic dec_uncorrectable,
+    output logic dec_crc_take
 );
 
   jj_rx_flit_if rx ();
@@ -34,6 +35,7 @@ module jj_fec_dec_flat
   assign dec_null_flit = dec.null_flit;
   assign dec_corrected = dec.corrected;
   assign dec_uncorrectable = dec.uncorrectable;
+  assign dec_crc_take = dec.crc_take;
 
   jj_fec_dec u_unit (
       .clk(clk),

@@ -14,6 +14,7 @@ module jj_reorder_buf_flat
     input logic clk,
     input logic rst,
     input logic link_down,
+    input logic sleep_all,
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep,
 
@@ -21,6 +22,8 @@ module jj_reorder_buf_flat
     input logic store_wr_valid,
     input seq_t store_wr_seq,
     input payload_t store_wr_payload,
+    input logic store_next_valid,
+    input seq_t store_next_seq,
     output seq_t store_rel_seq,
     output logic store_overflow,
 
@@ -37,6 +40,8 @@ module jj_reorder_buf_flat
   assign store.wr_valid = store_wr_valid;
   assign store.wr_seq = store_wr_seq;
   assign store.wr_payload = store_wr_payload;
+  assign store.next_valid = store_next_valid;
+  assign store.next_seq = store_next_seq;
   assign store_rel_seq = store.rel_seq;
   assign store_overflow = store.overflow;
 
@@ -54,6 +59,7 @@ module jj_reorder_buf_flat
       .clk(clk),
       .rst(rst),
       .link_down(link_down),
+      .sleep_all(sleep_all),
       .store(store.rob),
       .status(status.rob),
       .stream(stream.src),

@@ -19,6 +19,7 @@ module jj_rx_check_flat
     output logic                  go_back,
     output logic                  window_error,
     output seq_t                  high_seq,
+    output logic                  busy,
 
     // Dec interface
     input logic dec_valid,
@@ -26,6 +27,7 @@ module jj_rx_check_flat
     input logic dec_null_flit,
     input logic [1:0] dec_corrected,
     input logic dec_uncorrectable,
+    input logic dec_crc_take,
 
     // Peer interface
     output logic peer_valid,
@@ -35,6 +37,8 @@ module jj_rx_check_flat
     output logic rob_wr_valid,
     output seq_t rob_wr_seq,
     output payload_t rob_wr_payload,
+    output logic rob_next_valid,
+    output seq_t rob_next_seq,
     input seq_t rob_rel_seq,
     input logic rob_overflow,
 
@@ -51,6 +55,7 @@ module jj_rx_check_flat
   assign dec.null_flit = dec_null_flit;
   assign dec.corrected = dec_corrected;
   assign dec.uncorrectable = dec_uncorrectable;
+  assign dec.crc_take = dec_crc_take;
 
   jj_peer_if peer ();
   assign peer_valid = peer.valid;
@@ -60,6 +65,8 @@ module jj_rx_check_flat
   assign rob_wr_valid = rob.wr_valid;
   assign rob_wr_seq = rob.wr_seq;
   assign rob_wr_payload = rob.wr_payload;
+  assign rob_next_valid = rob.next_valid;
+  assign rob_next_seq = rob.next_seq;
   assign rob.rel_seq = rob_rel_seq;
   assign rob.overflow = rob_overflow;
 
@@ -87,7 +94,8 @@ module jj_rx_check_flat
       .duplicate(duplicate),
       .go_back(go_back),
       .window_error(window_error),
-      .high_seq(high_seq)
+      .high_seq(high_seq),
+      .busy(busy)
   );
 
 endmodule

@@ -15,6 +15,7 @@ from runner import run
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/common/jj_crc_pipe.sv",
     "rtl/common/jj_crc_pipe_chk.sv",
 ]
@@ -75,6 +76,43 @@ async def random_spans(dut):
             pipe.append(entry)
     dut._log.info("%d CRCs checked", checked)
     assert checked > 1500
+
+
+# Isolated flits, pairs, bursts and one-cycle gaps
+GATE_PATTERN = [1, 0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 1, 1, 1, 1, 0, 1, 0, 1, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 0, 0, 0]
+
+
+@cocotb.test()
+async def gated_stages(dut):
+    """Every stage clock opens in time for isolated and back-to-back flits."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst.value = 1
+    dut.in_valid.value = 0
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+    dut.rst.value = 0
+
+    pipe = deque([None] * STAGES, maxlen=STAGES)
+    checked = 0
+    for valid in GATE_PATTERN * 4 + [0] * STAGES:
+        await FallingEdge(dut.clk)
+        expected = pipe[0]
+        assert bool(int(dut.out_valid.value)) == (expected is not None), "out_valid"
+        if expected is not None:
+            span, side = expected
+            crc = jj_ref_crc.flit_crc(span.to_bytes(256, "little"))
+            assert int(dut.out_span.value) == span, "span"
+            assert int(dut.out_side.value) == side, "side data"
+            assert int(dut.out_crc.value) == crc, "CRC"
+            checked += 1
+
+        # Idle inputs keep changing, so a late stage clock takes the wrong data
+        entry = (random.getrandbits(SPAN_BITS), random.getrandbits(SIDE_BITS))
+        dut.in_valid.value = valid
+        dut.in_span.value = entry[0]
+        dut.in_side.value = entry[1]
+        pipe.append(entry if valid else None)
+    assert checked == 4 * sum(GATE_PATTERN)
 
 
 def test_jj_crc_pipe():

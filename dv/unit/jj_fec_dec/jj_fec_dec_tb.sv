@@ -16,6 +16,7 @@ module jj_fec_dec_tb
     output logic        out_null,
     output logic  [1:0] out_corrected,
     output logic        out_uncorrectable,
+    output logic        out_crc_take,
 
     output logic [1:0] stage_en,
     output logic [1:0] corrected_event,
@@ -32,6 +33,7 @@ module jj_fec_dec_tb
   assign out_null          = dec_port.null_flit;
   assign out_corrected     = dec_port.corrected;
   assign out_uncorrectable = dec_port.uncorrectable;
+  assign out_crc_take      = dec_port.crc_take;
 
   jj_fec_dec u_jj_fec_dec (
       .clk                (clk),

@@ -16,6 +16,7 @@ from runner import run
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/common/jj_rx_flit_if.sv",
     "rtl/common/jj_dec_flit_if.sv",
     "rtl/rx/jj_fec_dec.sv",
@@ -150,6 +151,8 @@ class Bench:
         assert out_valid == (expected is not None), f"out_valid {out_valid}"
         if expected is not None:
             self.check(expected)
+        crc_take = expected is not None and not expected["null"] and not expected["uncorrectable"]
+        assert bool(int(dut.out_crc_take.value)) == crc_take, "crc_take"
 
         # Next input
         dut.rst.value = int(self.reset)
@@ -328,6 +331,26 @@ async def reset_in_traffic(dut):
         bench.reset = False
     await bench.drain()
     dut._log.info("%d flits checked", bench.flits)
+
+
+@cocotb.test()
+async def gated_stages(dut):
+    """Isolated and back-to-back flits through the gated stages, with data
+    flits needing correction between nulls and idle cycles."""
+    pattern = "D...N.DD..DDDDD.NDN.DNDD...ND.D.NN.D"
+    bench = Bench(dut)
+    await bench.start()
+    for _ in range(4):
+        for kind in pattern:
+            if kind == "D":
+                flit = add_errors(data_flit(), random.randrange(2), [random.randrange(SYMBOLS)])
+            elif kind == "N":
+                flit = null_flit()
+            else:
+                flit = None
+            await bench.cycle(flit)
+    await bench.drain()
+    assert len(bench.results) == 4 * pattern.count("D")
 
 
 # ============================================================================

@@ -16,6 +16,7 @@ from runner import run
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/common/jj_payload_if.sv",
     "rtl/common/jj_replay_if.sv",
     "rtl/common/jj_enc_flit_if.sv",
@@ -147,7 +148,7 @@ class Bench:
         dut.new_seq.value = new_seq
         if self.replay_offer is None and random.random() < self.replay_rate:
             self.replay_offer = self.replay_source()
-        elif self.replay_offer is not None and random.random() < 0.05:
+        elif self.replay_offer is not None and self.replay_rate > 0 and random.random() < 0.05:
             self.replay_offer = None  # a go-back walk may skip an offered entry
         rep_valid = self.replay_offer is not None
         dut.rep_valid.value = int(rep_valid)
@@ -342,6 +343,26 @@ async def link_down_mid_traffic(dut):
         assert bench.takes - takes == 3 * FIFO_DEPTH, "full rate did not resume after link-down"
     await bench.drain()
     dut._log.info("%d flits checked over %d link-downs", bench.checked, bench.link_downs)
+
+
+@cocotb.test()
+async def gated_stages(dut):
+    """Isolated and back-to-back flits, new and replayed, through the gated
+    CRC and RS stages, with every payload checked."""
+    pattern = [1, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 0, 1, 0, 1, 0, 0, 1, 0, 0, 0, 1, 1, 0]
+    bench = Bench(dut)
+    await bench.start()
+    bench.payload_rate = 0.0
+    for round_index in range(4):
+        for valid in pattern:
+            if valid and round_index % 2:
+                bench.replay_offer = bench.replay_source()
+            elif valid:
+                bench.offer = bench.payload_source()
+            await bench.cycle()
+            assert bench.offer is None and bench.replay_offer is None, "offer not taken at once"
+    await bench.drain()
+    assert bench.checked == 4 * sum(pattern)
 
 
 # ============================================================================

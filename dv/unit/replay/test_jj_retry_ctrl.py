@@ -12,6 +12,7 @@ from runner import SimulationFailed, run
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/tx/jj_retry_ctrl.sv",
     "rtl/tx/jj_retry_ctrl_chk.sv",
 ]

@@ -14,6 +14,7 @@ module jj_rx_check_tb
     input logic clk,
     input logic rst,
     input logic link_down,
+    input logic sleep_all,
 
     input logic [TIMER_BITS-1:0] hole_timeout,
     input logic [TIMER_BITS-1:0] go_back_timeout,
@@ -65,6 +66,7 @@ module jj_rx_check_tb
   assign dec.null_flit      = dec_null_flit;
   assign dec.corrected      = dec_corrected;
   assign dec.uncorrectable  = dec_uncorrectable;
+  assign dec.crc_take       = dec_valid && !dec_null_flit && !dec_uncorrectable;
 
   assign peer_valid         = peer.valid;
   assign peer_hdr           = peer.hdr;
@@ -109,6 +111,7 @@ module jj_rx_check_tb
       .clk       (clk),
       .rst       (rst),
       .link_down (link_down),
+      .sleep_all (sleep_all),
       .store     (rob),
       .status    (local_if),
       .stream    (release_if),

@@ -17,6 +17,7 @@ from rx_model import SEQ_SPACE, Sender, SenderConfig, Tracker
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/common/jj_dec_flit_if.sv",
     "rtl/common/jj_peer_if.sv",
     "rtl/common/jj_rob_if.sv",
@@ -102,6 +103,7 @@ class Bench:
         dut.out_ready.value = 0
         dut.req_ready.value = 0
         dut.link_down.value = 0
+        dut.sleep_all.value = 0
         dut.hole_timeout.value = HOLE_TIMEOUT
         dut.go_back_timeout.value = GO_BACK_TIMEOUT
 
@@ -295,6 +297,19 @@ async def clean_bypass(dut):
     assert bench.log.bank_cycles == 0, "banks accessed with no gap and the stream ready"
     for cycle, number in bench.log.releases:
         assert cycle == bench.log.arrivals[number] + SEQ_STAGE + 1, f"flit {number} latency"
+
+
+@cocotb.test()
+async def gated_crc_stages(dut):
+    """Isolated, paired and back-to-back flits through the gated CRC stages,
+    with every header, CRC result and payload checked."""
+    config = SenderConfig(total=900, window=int(dut.DEPTH.value), crc_rate=0.02)
+    bench = await make_bench(dut, config)
+    for idle_slot in (2, 3, 16, 2, 3):
+        config.idle_slot = idle_slot
+        await bench.run(150)
+    await bench.drain()
+    assert bench.log.crc_fails > 0
 
 
 @cocotb.test()
