@@ -75,6 +75,9 @@ module jj_dll
   logic rst;
   logic apb_rst;
   logic core_rst_apb;
+  logic datapath_sleep;
+  logic datapath_open_q;
+  logic datapath_clk;
 
   assign clk = core_clk;
 
@@ -82,6 +85,24 @@ module jj_dll
       .clk        (core_clk),
       .rst_n_async(core_rst_n),
       .rst        (rst)
+  );
+
+  // The datapath clock stops one cycle after datapath_sleep rises, so the
+  // units on it take the sleep of their banks at their last edge. The gate
+  // also opens during reset, because every flop resets synchronously.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      datapath_open_q <= 1'b1;
+    end else begin
+      datapath_open_q <= !datapath_sleep;
+    end
+  end
+
+  jj_clock_gate u_datapath_gate (
+      .clk      (core_clk),
+      .en       (datapath_open_q || rst),
+      .test_en  (1'b0),
+      .clk_gated(datapath_clk)
   );
 
   jj_reset_sync u_apb_reset (
@@ -157,7 +178,6 @@ module jj_dll
   logic                                               tx_frame_error;
   logic                                               packer_busy;
   logic                                               tx_hold_new;
-  logic                                               datapath_sleep;
   logic        [                2:0]                  tx_crc_stage_en;
   logic                                               tx_rs_en;
   logic        [   REPLAY_BANKS-1:0]                  replay_bank_en;
@@ -194,7 +214,7 @@ module jj_dll
   );
 
   jj_flit_builder u_flit_builder (
-      .clk         (clk),
+      .clk         (datapath_clk),
       .rst         (rst),
       .link_down   (link_down),
       .payload     (tx_payload.dst),
@@ -207,12 +227,13 @@ module jj_dll
   jj_replay_buf #(
       .DEPTH(DEPTH)
   ) u_replay_buf (
-      .clk           (clk),
+      .clk           (datapath_clk),
       .rst           (rst),
       .link_down     (link_down),
       .retrain       (retrain_done),
       .peer_depth    (peer_depth),
       .hold_new      (tx_hold_new),
+      .sleep_all     (datapath_sleep),
       .peer          (peer.dst),
       .replay        (replay.buffer),
       .bank_en       (replay_bank_en),
@@ -337,7 +358,7 @@ module jj_dll
   );
 
   jj_fec_dec u_fec_dec (
-      .clk                (clk),
+      .clk                (datapath_clk),
       .rst                (rst),
       .rx                 (rx_flit.dst),
       .dec                (dec.src),
@@ -349,7 +370,7 @@ module jj_dll
   jj_rx_check #(
       .DEPTH(DEPTH)
   ) u_rx_check (
-      .clk            (clk),
+      .clk            (datapath_clk),
       .rst            (rst),
       .link_down      (link_down),
       .hole_timeout   (retry_timeout),
@@ -370,9 +391,10 @@ module jj_dll
   jj_reorder_buf #(
       .DEPTH(DEPTH)
   ) u_reorder_buf (
-      .clk       (clk),
+      .clk       (datapath_clk),
       .rst       (rst),
       .link_down (link_down),
+      .sleep_all (datapath_sleep),
       .store     (rob.rob),
       .status    (rx_local.rob),
       .stream    (rx_payload.src),
@@ -603,7 +625,6 @@ module jj_dll
     rob_bank_sleep,
     packer_busy,
     rx_busy,
-    datapath_sleep,
     peer.hdr.seq
   };
 

@@ -17,6 +17,7 @@ module jj_replay_buf
     input logic        retrain,
     input depth_code_e peer_depth,
     input logic        hold_new,
+    input logic        sleep_all,
 
     // Peer headers and flit builder
     jj_peer_if.dst      peer,
@@ -56,6 +57,7 @@ module jj_replay_buf
       .link_down     (link_down),
       .retrain       (retrain),
       .peer_depth    (peer_depth),
+      .sleep_all     (sleep_all),
       .peer_valid    (peer.valid),
       .peer_ack      (peer.hdr.ack),
       .peer_msg      (peer.hdr.msg),

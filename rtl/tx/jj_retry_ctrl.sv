@@ -17,6 +17,7 @@ module jj_retry_ctrl
     input logic        link_down,
     input logic        retrain,
     input depth_code_e peer_depth,
+    input logic        sleep_all,
 
     // Trusted peer headers
     input logic peer_valid,
@@ -196,13 +197,14 @@ module jj_retry_ctrl
   // ==========================================================================
   // New flits
   // ==========================================================================
-  // New flits wait while a replay is offered, at window full, and when a
-  // replay read would use the bank of N in the same cycle.
+  // New flits wait while a replay is offered, at window full, while every
+  // bank is put to sleep, and when a replay read would use the bank of N in
+  // the same cycle.
 
   assign bank_ready = ~(sleep | sleep_q);
   assign write_bank = bank_of(next_seq);
 
-  assign new_ok = !clear && !window_full && !rep_valid_q &&
+  assign new_ok = !clear && !sleep_all && !window_full && !rep_valid_q &&
       !(read_want && read_bank == write_bank) && bank_ready[write_bank];
   assign new_seq = next_seq;
   assign write_issue = new_take && new_ok;
@@ -345,8 +347,9 @@ module jj_retry_ctrl
   // Bank sleep
   // ==========================================================================
   // A bank stays awake while it holds a live entry, holds the offered
-  // replay, or holds N or N + 1. Waking one flit ahead keeps the wake cycle
-  // free of accesses, as the RAM wrapper requires.
+  // replay, or holds N or N + 1, unless every bank is put to sleep. Waking
+  // one flit ahead keeps the wake cycle free of accesses, as the RAM wrapper
+  // requires.
 
   seq_t next_seq_d;
   seq_t oldest_seq_d;
@@ -388,7 +391,7 @@ module jj_retry_ctrl
       sleep   <= SLEEP_RESET;
       sleep_q <= '1;
     end else begin
-      sleep   <= ~awake_d;
+      sleep   <= ~awake_d | {BANKS{sleep_all}};
       sleep_q <= sleep;
     end
   end

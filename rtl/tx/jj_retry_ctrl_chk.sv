@@ -137,6 +137,24 @@ module jj_retry_ctrl_chk
   access_not_asleep :
   assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
 
+  // Banks of live entries and of the offered replay
+  logic [BANKS-1:0] holding;
+
+  always_comb begin
+    holding = '0;
+    for (int offset = 0; offset < DEPTH; offset++) begin
+      if (seq_t'(offset) < in_flight) begin
+        holding[BANK_BITS'((oldest_seq+seq_t'(offset))>>$clog2(BANK_ROWS))] = 1'b1;
+      end
+    end
+    if (rep_valid) begin
+      holding[BANK_BITS'(rep_seq>>$clog2(BANK_ROWS))] = 1'b1;
+    end
+  end
+
+  no_sleep_with_entry :
+  assert property (disable iff (rst) (bank_sleep & holding) == '0);
+
   // ==========================================================================
   // Selective queue
   // ==========================================================================

@@ -104,6 +104,7 @@ class Bench:
         self.inputs = Inputs()
         self.new_rate = 0.8
         self.rep_rate = 0.8
+        self.sleep_all = 0
         self.stats = Counter()
         self.replayed = []
         self.cycle_count = 0
@@ -129,6 +130,7 @@ class Bench:
             link_down=link_down,
             retrain=retrain,
             peer_depth=self.inputs.peer_depth,
+            sleep_all=self.sleep_all,
         )
         if rst or link_down:
             self.peer.restart()
@@ -157,6 +159,7 @@ class Bench:
         dut.rst.value = inp.rst
         dut.link_down.value = inp.link_down
         dut.retrain.value = inp.retrain
+        dut.sleep_all.value = inp.sleep_all
         dut.peer_depth.value = inp.peer_depth
         dut.peer_valid.value = inp.peer_valid
         if self.payload:

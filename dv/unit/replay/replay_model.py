@@ -42,6 +42,7 @@ class Inputs:
     peer_msg: int = 0
     new_take: int = 0
     rep_take: int = 0
+    sleep_all: int = 0
 
 
 @dataclass
@@ -125,6 +126,7 @@ class ReplayModel:
         collision = read_want and self.bank(read_seq) == self.bank(self.next_seq)
         out.new_ok = int(
             not clear
+            and not inp.sleep_all
             and not out.window_full
             and not self.rep_valid
             and not collision
@@ -236,6 +238,8 @@ class ReplayModel:
         else:
             self.sleep_q = self.sleep
             self.sleep = ~self._awake() & ((1 << self.banks) - 1)
+            if inp.sleep_all:
+                self.sleep = (1 << self.banks) - 1
         return out
 
     def _awake(self):

@@ -12,6 +12,7 @@ from runner import run
 SOURCES = [
     "rtl/common/jj_tables_pkg.sv",
     "rtl/common/jj_pkg.sv",
+    "rtl/common/jj_clock_gate.sv",
     "rtl/common/jj_sram_sp.sv",
     "rtl/common/jj_sram_sp_chk.sv",
     "rtl/common/jj_peer_if.sv",
@@ -108,6 +109,47 @@ async def reset_mid_traffic(dut):
             await bench.reset(bench.rng.randint(1, 3))
         else:
             await bench.run(bench.rng.randint(1, 3), link_down=1)
+    bench.report()
+
+
+@cocotb.test()
+async def sleep_all_banks(dut):
+    """Every bank sleeps while sleep_all is high with the buffer empty, and
+    traffic resumes after it with the payloads checked."""
+    bench = Bench(dut, payload=True, seed=34)
+    await bench.start()
+    bench.peer.selective_rate = 0.1
+    bench.peer.go_back_rate = 0.01
+    bench.rep_rate = 0.7
+    all_banks = (1 << bench.banks) - 1
+    for _ in range(6):
+        bench.new_rate = 0.9
+        bench.peer.advance_rate = 0.3
+        await bench.run(bench.rng.randint(100, 400))
+
+        # Drain: no new flits, every header acknowledges all
+        bench.new_rate = 0.0
+        bench.peer.selective_rate = bench.peer.go_back_rate = bench.peer.bad_ack_rate = 0.0
+        bench.peer.advance_rate = 1.0
+        bench.peer.lag = 0
+        await bench.settle()
+        for _ in range(2000):
+            model = bench.model
+            if model.next_seq == model.oldest and not (model.rep_valid or model.walk_active or model.queue):
+                break
+            await bench.cycle()
+        await bench.cycle()
+        assert int(dut.empty.value), "buffer not empty before sleep"
+
+        bench.sleep_all = 1
+        await bench.run(2)
+        for _ in range(bench.rng.randint(1, 40)):
+            await bench.cycle()
+            assert int(dut.bank_sleep.value) == all_banks, "bank awake under sleep_all"
+            assert int(dut.new_ok.value) == 0, "new flit offered under sleep_all"
+        bench.sleep_all = 0
+        bench.peer.selective_rate = 0.1
+        bench.peer.go_back_rate = 0.01
     bench.report()
 
 
