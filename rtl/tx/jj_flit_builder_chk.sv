@@ -140,7 +140,7 @@ module jj_flit_builder_chk
 
   // The first CRC stage clock opens on the register of the take
   crc_gate_registered :
-  assert property (disable iff (1'b0) armed_q |-> crc_open == $past(
+  assert property (disable iff (rst) armed_q |-> crc_open == $past(
       !rst && !link_down && (new_take || rep_take)
   ));
 

@@ -313,6 +313,40 @@ async def gated_crc_stages(dut):
 
 
 @cocotb.test()
+async def banks_sleep_all(dut):
+    """Every reorder bank sleeps under sleep_all once all is released, and
+    traffic with stalls and holes resumes after it."""
+    config = SenderConfig(total=1200, window=int(dut.DEPTH.value), crc_rate=0.02)
+    policy = Policy(ready=random_ready(0.5))
+    bench = await make_bench(dut, config, policy)
+    banks = len(dut.bank_sleep.value)
+    for _ in range(4):
+        config.idle_slot = 16
+        await bench.run(200)
+
+        # No new flits until every hole is filled and the stream drains
+        config.total = bench.sender.next
+        for _ in range(DRAIN_LIMIT):
+            if bench.released == bench.sender.next:
+                break
+            await FallingEdge(dut.clk)
+            bench.tick()
+        assert bench.released == bench.sender.next, "reorder buffer not drained"
+        config.idle_slot = 1
+        await bench.run(FORWARD_DELAY + SEQ_STAGE + 4)
+
+        dut.sleep_all.value = 1
+        await bench.run(2)
+        for _ in range(20):
+            await bench.run(1)
+            assert int(dut.bank_sleep.value) == (1 << banks) - 1, "bank awake under sleep_all"
+        dut.sleep_all.value = 0
+        config.total = 1200
+    config.idle_slot = 16
+    await bench.drain()
+
+
+@cocotb.test()
 async def random_errors(dut):
     """Losses, CRC failures, uncorrectable flits and duplicates, with wrap."""
     depth = int(dut.DEPTH.value)
