@@ -149,7 +149,9 @@ Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj
 
 The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
-The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of four payloads, when the queue has room for them and neither half's skid is full. An arrival writes its half directly. When that half is being read or the target bank was asleep, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). A bank sleeps when it holds no flit and is not the target of the arriving write, so in normal running the reorder banks sleep entirely.
+The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of four payloads, when the queue has room for them and neither half's skid is full. An arrival writes its half directly. When that half is being read or the target bank was asleep in the cycle before, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue. The checker announces that flit on ``rob.next_valid`` and ``rob.next_seq``, so in normal running the reorder banks sleep entirely.
+
+The power manager's ``datapath_sleep`` puts every replay and reorder bank to sleep from the next cycle, and the banks drop their contents. This is safe because SLEEP is entered only with an empty replay buffer and nothing unreleased at the receiver, and the bound checkers assert that no bank holding a live entry, a skid entry or the offered replay is asleep. New flits wait while ``datapath_sleep`` is high. After it falls, each bank wakes as before and is accessed only after a full cycle awake.
 
 The banks and macros are listed in the table below.
 
@@ -185,9 +187,39 @@ Each domain has its own active-low reset input, asserted asynchronously and rele
 
 The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
 
-Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
+Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it, and its own clock gate (section 6). Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. The power manager stops the datapath clock and puts every SRAM bank to sleep with ``datapath_sleep``. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 
-6 Integration
+6 Clock gating
+==============
+
+Every clock gate is a ``jj_clock_gate`` instance, a latch and an AND gate that layout replaces with the integrated clock gate cell of the PDK. Every gate enable comes from a register, so the gate sees a clean level from early in the cycle. The datapath gate sits at the root of the core clock tree, and the engine gates sit below it inside their units. Scan enables (``test_en``) are tied low in this version.
+
+The gates, the register groups that they feed and their enables are listed in the table below.
+
+=============================  ===================================  ===================================
+Gate                           Register group                       Enable
+=============================  ===================================  ===================================
+``jj_dll.u_datapath_gate``     Flit builder, replay buffer and its  ``datapath_open_q``, which is
+                               banks, FEC decoder, RX checker,      ``!datapath_sleep`` of the cycle
+                               reorder buffer and its banks         before, or the core reset
+TX CRC stages 0, 1 and 2       Segment, group and CRC registers     Select valid, CRC valid of stage 0,
+(``u_crc_pipe.g_stage_gate``)  with the span and replay mark        CRC valid of stage 1
+TX RS (``u_rs_enc.u_gate``)    Span and parity registers            CRC valid of stage 2
+FEC syndrome                   Flit and syndrome registers          ``rx.valid`` from lane receive
+(``u_syndrome_gate``)
+FEC correct                    Corrected flit register              ``syn_engine_q``, the syndrome
+(``u_correct_gate``)                                                enable of the cycle before
+RX CRC stages 0, 1 and 2       Segment, group and CRC registers     ``dec.crc_take``, CRC valid of
+(``u_crc_pipe.g_stage_gate``)  with the span and received CRC       stage 0, CRC valid of stage 1
+=============================  ===================================  ===================================
+
+Each engine gate opens exactly in the cycles in which its stage enable is asserted, plus the cycles of a reset, and the stage registers carry no load enable of their own. The FEC syndrome gate is the one exception. It opens for every arriving flit, because the clean-null check needs the whole flit and is known only in the cycle of the load, and a load enable inside the gate keeps a clean null out of the stage. The FEC decoder registers ``dec.crc_take`` (neither clean null nor uncorrectable) for the RX CRC engine, so its first gate is exact.
+
+The packer, credit manager, message scheduler, lane transmit, lane receive, RX unpacker, power manager and registers stay on the core clock. The packer must accept a beat and the credit manager must see credit releases in SLEEP, because both wake the link, and the RX unpacker can still hold beats for a stalled RX stream. Lane transmit and lane receive run the training at the wake.
+
+The datapath clock stops one cycle after ``datapath_sleep`` rises, so every unit on it takes the sleep of its banks at its last edge, and it restarts one cycle after ``datapath_sleep`` falls. Its units keep their state while stopped. Their outputs to units on the core clock must be idle at that edge, so ``datapath_sleep`` must rise only when no flit is in the transmit or receive pipeline. The gate also opens while the core reset is asserted, because every flop resets synchronously and needs a clock edge.
+
+7 Integration
 =============
 
 The top level ``jj_dll`` takes the parameters LANES (4, 8 or 16), DEPTH (64, 128 or 256) and CLASSES (1 to 4). The file lists in ``rtl/`` give the sources of a build, with the packages first. Both ends of a link must use the same LANES and CLASSES.
