@@ -18,3 +18,4 @@ rtl/rx/jj_rx_unpack_chk.sv
 rtl/ctrl/jj_power_mgr_chk.sv
 rtl/ctrl/jj_apb_cdc_chk.sv
 rtl/ctrl/jj_regs_chk.sv
+rtl/top/jj_dll_chk.sv

@@ -65,6 +65,9 @@ module jj_fec_dec_chk
   correct_gate_registered :
   assert property (settled_q != '0 |-> correct_open == $past(stage_en[0]));
 
+  crc_gate_registered :
+  assert property (settled_q != '0 |-> crc_take == ($past(stage_en[1]) && !uncorrectable));
+
   crc_take_exact :
   assert property (crc_take == (dec_valid && !dec_null && !uncorrectable));
 

@@ -31,7 +31,8 @@ module jj_reorder_buf_chk
     input logic     [    DEPTH-1:0] present,
     input logic     [    BANKS-1:0] bank_sleep,
     input logic     [    BANKS-1:0] sleep_prev,
-    input logic     [    BANKS-1:0] bank_access
+    input logic     [    BANKS-1:0] bank_access,
+    input logic                     sleep_all
 );
 
   default clocking @(posedge clk);
@@ -81,6 +82,9 @@ module jj_reorder_buf_chk
   no_sleep_with_flit :
   assert property ((bank_sleep & holding) == '0);
 
+  asleep_after_sleep_all :
+  assert property (sleep_all |=> bank_sleep == '1);
+
   access_awake_twice :
   assert property ((bank_access & (bank_sleep | sleep_prev)) == '0);
 
@@ -113,5 +117,6 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .present     (present),
     .bank_sleep  (bank_sleep),
     .sleep_prev  (sleep_prev),
-    .bank_access (bank_access)
+    .bank_access (bank_access),
+    .sleep_all   (sleep_all)
 );

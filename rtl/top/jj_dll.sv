@@ -77,6 +77,7 @@ module jj_dll
   logic core_rst_apb;
   logic datapath_sleep;
   logic datapath_open_q;
+  logic datapath_open;
   logic datapath_clk;
 
   assign clk = core_clk;
@@ -98,9 +99,11 @@ module jj_dll
     end
   end
 
+  assign datapath_open = datapath_open_q || rst;
+
   jj_clock_gate u_datapath_gate (
       .clk      (core_clk),
-      .en       (datapath_open_q || rst),
+      .en       (datapath_open),
       .test_en  (1'b0),
       .clk_gated(datapath_clk)
   );

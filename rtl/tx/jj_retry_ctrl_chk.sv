@@ -36,6 +36,7 @@ module jj_retry_ctrl_chk
     input logic [    BANKS-1:0] bank_en,
     input logic [    BANKS-1:0] bank_sleep,
     input logic [    BANKS-1:0] bank_ready,
+    input logic                 sleep_all,
 
     input logic                  walk_active,
     input seq_t                  walk_seq,
@@ -155,6 +156,9 @@ module jj_retry_ctrl_chk
   no_sleep_with_entry :
   assert property (disable iff (rst) (bank_sleep & holding) == '0);
 
+  asleep_after_sleep_all :
+  assert property (disable iff (rst) sleep_all |=> bank_sleep == '1 && !new_ok);
+
   // ==========================================================================
   // Selective queue
   // ==========================================================================
@@ -203,6 +207,7 @@ bind jj_retry_ctrl jj_retry_ctrl_chk #(
     .bank_en     (bank_en),
     .bank_sleep  (bank_sleep),
     .bank_ready  (bank_ready),
+    .sleep_all   (sleep_all),
     .walk_active (walk_active),
     .walk_seq    (walk_seq),
     .walk_end    (walk_end),

@@ -1,0 +1,46 @@
+// ============================================================================
+// jj_dll_chk.sv : Datapath clock gate assertions for jj_dll
+// ============================================================================
+
+module jj_dll_chk (
+    input logic clk,
+    input logic rst,
+    input logic datapath_sleep,
+    input logic datapath_open_q,
+    input logic datapath_open
+);
+
+  // Set one cycle after reset, so $past never looks into the time before it
+  logic armed_q;
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Datapath clock gate
+  gate_known :
+  assert property (!$isunknown({datapath_sleep, datapath_open}));
+
+  gate_enable_registered :
+  assert property (armed_q |-> datapath_open_q == !$past(datapath_sleep));
+
+  gate_open_when_awake :
+  assert property (armed_q && !$past(datapath_sleep) |-> datapath_open);
+
+  gate_open_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> datapath_open);
+
+endmodule
+
+bind jj_dll jj_dll_chk u_jj_dll_chk (
+    .clk            (core_clk),
+    .rst            (rst),
+    .datapath_sleep (datapath_sleep),
+    .datapath_open_q(datapath_open_q),
+    .datapath_open  (datapath_open)
+);

@@ -71,7 +71,7 @@ The items below are open in this version. Each has its reason.
 | Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
 | Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
-| Timing at 533 MHz | `make synth` fails: jj_tx_packer misses setup by 73.7 ps (first attempt -1,955 ps) and jj_reorder_buf by 11.7 ps on a port path. Every other unit meets. See `syn/README.rst`, sections 3 and 4. |
+| Timing at 533 MHz | `make synth` fails: jj_tx_packer misses setup by 73.7 ps (first attempt -1,955 ps). Every other unit meets. See `syn/README.rst`, sections 3 and 4. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Mutant M18 | Waived: its change acts only in the first cycle after a clear, where it has no visible effect, and eqy cannot prove this from an arbitrary start state. |
 | Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
