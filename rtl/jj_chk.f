@@ -21,3 +21,4 @@ rtl/ctrl/jj_idle_ctl_chk.sv
 rtl/ctrl/jj_power_mgr_chk.sv
 rtl/ctrl/jj_apb_cdc_chk.sv
 rtl/ctrl/jj_regs_chk.sv
+rtl/top/jj_dll_chk.sv
