@@ -243,24 +243,59 @@ class LaneTransmitter:
 # Receiver model of the wire, for transmit tests without a channel
 # ============================================================================
 
+SWITCH_CONTROL = 4
+LOST = -1
+
+
+def countdown_of(flit):
+    """Count of a WIDTH_SWITCH header, or None."""
+    msg = flit & 0x7FF
+    if msg >> 9 == 0 and (msg >> 5) & 0xF == SWITCH_CONTROL:
+        return msg & 0x1F
+    return None
+
 
 class WireChecker:
-    """Decodes unskewed wire words and returns whole flits in order."""
+    """Decodes unskewed wire words and returns whole flits in order.
+
+    Words of disabled lanes are not taken, and such a lane's scrambler is
+    unknown until its next RESEED word, and a flit with a word on a disabled
+    lane is lost (returned as LOST). An enabled lane with a known
+    scrambler that carries no flit word must send its mask alone. Width
+    switch countdown headers place the switch flit, which starts at a word
+    slot that is a multiple of 8 and is striped at width_next.
+    """
 
     def __init__(self, lanes):
         self.lanes = lanes
-        self.scrambler = [scr_seed(lane) for lane in range(lanes)]
+        self.scrambler = [None] * lanes
         self.wcount = None
         self.framed = False
         self.index = 0
         self.width = 2
+        self.width_next = None
+        self.remaining = None
+        self.previous_msg = None
+        self.switch_next = False
+        self.in_switch_flit = False
+        self.last_was_switch = False
         self.pending = []
+        self.lost = False
         self.training = [False] * lanes
         self.last_ts = [None] * lanes
+        self.from_seed = [False] * lanes
+        self.returned = 0
 
-    def word(self, lanes_words):
+    def cancel_switch(self):
+        """The change is abandoned before its switch flit."""
+        self.remaining = None
+        self.switch_next = False
+
+    def word(self, lanes_words, enabled=None):
         """One strobe of words. Returns a flit, or None."""
-        ts = [ts_fields(word) for word in lanes_words]
+        if enabled is None:
+            enabled = [True] * self.lanes
+        ts = [ts_fields(word) if enabled[lane] else None for lane, word in enumerate(lanes_words)]
         for lane, fields in enumerate(ts):
             if fields is None:
                 continue
@@ -274,18 +309,41 @@ class WireChecker:
                 assert fields["wcount"] % TS_SEQ_WORDS == 0, f"lane {lane} training starts at {fields['wcount']}"
             self.last_ts[lane] = fields
         for lane in range(self.lanes):
-            if self.training[lane] and ts[lane] is None and self.wcount is not None:
+            if self.training[lane] and enabled[lane] and ts[lane] is None and self.wcount is not None:
                 assert self.wcount % TS_SEQ_WORDS == 0, f"lane {lane} training ends at {self.wcount}"
             self.training[lane] = ts[lane] is not None
+
+        # The switch flit takes the new width from its first word
+        if self.framed and self.index == 0:
+            self.in_switch_flit = self.switch_next
+            if self.switch_next:
+                assert self.wcount % TS_SEQ_WORDS == 0, f"switch flit starts at {self.wcount}"
+                self.width = self.width_next
+                self.switch_next = False
+        switching = self.in_switch_flit and self.index == 0
+        flit_lanes = self.width if self.framed and ts[0] is None else 0
+
         plain = []
         for lane, word in enumerate(lanes_words):
-            if ts[lane] is not None:
+            if not enabled[lane]:
+                self.scrambler[lane] = None
+                plain.append(None)
+            elif ts[lane] is not None:
                 if ts[lane]["reseed"]:
                     self.scrambler[lane] = scr_seed(lane)
+                    self.from_seed[lane] = True
+                plain.append(None)
+            elif self.scrambler[lane] is None:
+                assert lane >= flit_lanes, f"flit word on lane {lane} before its scrambler restarted"
                 plain.append(None)
             else:
+                if self.from_seed[lane] and lane < flit_lanes and switching:
+                    self.returned += 1
+                self.from_seed[lane] = False
                 plain.append(word ^ scr_bits(self.scrambler[lane]))
                 self.scrambler[lane] = scr_next(self.scrambler[lane])
+                if lane >= flit_lanes:
+                    assert plain[lane] == 0, f"lane {lane} sends more than its mask"
         if self.wcount is not None:
             self.wcount = (self.wcount + 1) % WCOUNT_MODULUS
         result = None
@@ -293,15 +351,42 @@ class WireChecker:
             self.framed = True
             self.index = 0
             self.pending = []
+            self.lost = False
             self.width = 1 << ts[0]["width"]
+            self.cancel_switch()
         elif self.framed:
+            assert not any(training for training in self.training[:self.width]), "training on a flit lane"
             self.pending.append(plain[:self.width])
+            self.lost |= not all(enabled[:self.width])
             self.index += 1
             if self.index == CHUNKS // self.width:
-                result = destripe(self.pending, self.width)
+                self.last_was_switch = self.in_switch_flit
+                if self.lost:
+                    result = LOST
+                else:
+                    result = destripe(self.pending, self.width)
+                    self.count_down(result)
                 self.pending = []
+                self.lost = False
                 self.index = 0
         return result
+
+    def count_down(self, flit):
+        """Place the switch flit from the countdown headers."""
+        count = countdown_of(flit)
+        msg = flit & 0x7FF
+        if count is not None:
+            if self.remaining is not None:
+                assert count == self.remaining - 1, f"countdown {count} after {self.remaining}"
+            elif count != 31:
+                assert count == 30 and self.previous_msg >> 9 == 1, f"countdown starts at {count}"
+            self.remaining = count
+        elif self.remaining is not None:
+            self.remaining -= 1
+        if self.remaining == 1:
+            self.remaining = None
+            self.switch_next = True
+        self.previous_msg = msg
 
 
 # ============================================================================

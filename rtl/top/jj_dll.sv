@@ -227,7 +227,9 @@ module jj_dll
   );
 
   // The scheduler is reset while the lanes carry no flits, which also ends
-  // any CONTROL request that lost its meaning when training started.
+  // any CONTROL request that lost its meaning when training started. It
+  // takes the switch arm straight from the lane control, so a withdrawn arm
+  // ends a countdown in the same cycle as in lane transmit.
   logic sched_rst;
 
   assign sched_rst = rst || sched_hold;
@@ -238,6 +240,7 @@ module jj_dll
       .clk         (clk),
       .rst         (sched_rst),
       .credit_burst(credit_burst),
+      .switch_arm  (lane_ctl.tx_switch_arm),
       .stamp       (stamp.sched),
       .rx_local    (rx_local.sched),
       .credit      (credit_ret.sched),
@@ -247,17 +250,18 @@ module jj_dll
   jj_lane_tx #(
       .LANES(LANES)
   ) u_lane_tx (
-      .clk          (clk),
-      .rst          (rst),
-      .link_down    (link_down),
-      .enc          (enc.dst),
-      .stamp        (stamp.lane),
-      .ctl          (lane_ctl.tx),
-      .phy_tx_data  (phy_tx_data),
-      .phy_tx_strobe(phy_tx_strobe),
-      .flit_sent    (flit_sent),
-      .replay_sent  (replay_sent),
-      .null_sent    (null_sent)
+      .clk           (clk),
+      .rst           (rst),
+      .link_down     (link_down),
+      .enc           (enc.dst),
+      .stamp         (stamp.lane),
+      .ctl           (lane_ctl.tx),
+      .phy_tx_data   (phy_tx_data),
+      .phy_tx_strobe (phy_tx_strobe),
+      .phy_tx_lane_en(phy_tx_lane_en),
+      .flit_sent     (flit_sent),
+      .replay_sent   (replay_sent),
+      .null_sent     (null_sent)
   );
 
   // ==========================================================================

@@ -19,6 +19,7 @@ module jj_lane_tx
 
     output logic [LANES*WORD_BITS-1:0] phy_tx_data,
     input  logic                       phy_tx_strobe,
+    input  logic [          LANES-1:0] phy_tx_lane_en,
 
     output logic flit_sent,
     output logic replay_sent,
@@ -47,11 +48,21 @@ module jj_lane_tx
     return INDEX_BITS'((CHUNKS >> code) - 1);
   endfunction
 
+  function automatic logic [LANES-1:0] lane_mask(input width_e code);
+    logic [LANES-1:0] mask;
+    for (int lane = 0; lane < LANES; lane++) begin
+      mask[lane] = (LANE_ID_BITS + 1)'(lane) < width_lanes(code);
+    end
+    return mask;
+  endfunction
+
   // ==========================================================================
   // Word timing
   // ==========================================================================
   // A lane enters or leaves training, and flits start or stop, only where a
-  // training sequence would begin and no flit is part sent.
+  // training sequence would begin and no flit is part sent. The switch flit
+  // always starts at such a boundary, where the returning lanes leave
+  // training and the new width takes effect.
 
   logic   [WCOUNT_BITS-1:0] wcount;
   index_t                   index;
@@ -59,19 +70,33 @@ module jj_lane_tx
   logic                     flits_q;
   width_e                   width_q;
 
+  logic   [      LANES-1:0] lane_live;
   logic                     boundary;
+  logic                     switching;
+  logic   [      LANES-1:0] returning;
   logic   [      LANES-1:0] train;
   logic                     flits;
   width_e                   width;
   logic                     reseed;
   logic                     slot;
 
-  assign boundary = wcount[PHASE_BITS-1:0] == '0 && index == '0;
-  assign train    = boundary ? ctl.tx_train[LANES-1:0] : train_q;
-  assign flits    = boundary ? ctl.tx_flits : flits_q;
-  assign width    = boundary && !flits_q ? ctl.tx_width : width_q;
-  assign reseed   = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
-  assign slot     = !rst && phy_tx_strobe && flits && index == '0;
+  assign boundary  = wcount[PHASE_BITS-1:0] == '0 && index == '0;
+  assign flits     = boundary ? ctl.tx_flits : flits_q;
+  assign switching = boundary && flits && stamp.switch_flit && ctl.tx_switch_arm;
+  assign returning = switching ? lane_mask(ctl.tx_width_next) : '0;
+  assign train     = lane_live & (boundary ? ctl.tx_train[LANES-1:0] & ~returning : train_q);
+  assign reseed    = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
+  assign slot      = !rst && phy_tx_strobe && flits && index == '0;
+
+  always_comb begin
+    if (switching) begin
+      width = ctl.tx_width_next;
+    end else if (boundary && !flits_q) begin
+      width = ctl.tx_width;
+    end else begin
+      width = width_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -182,6 +207,10 @@ module jj_lane_tx
   assign stamp.take = slot;
   assign stamp.data = head_valid;
 
+  // The flit taken now starts a training sequence, and so does every 32nd
+  // flit after it at any width
+  assign stamp.aligned = slot && boundary;
+
   // Later words of a flit at x8 and below
   always_ff @(posedge clk) begin
     if (slot && width != WIDTH_X16) begin
@@ -200,19 +229,75 @@ module jj_lane_tx
   end
 
   // ==========================================================================
+  // Width switch
+  // ==========================================================================
+
+  logic switch_take;
+  logic switch_done;
+  seq_t switch_seq;
+
+  assign switch_take = slot && switching;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      switch_done <= 1'b0;
+      switch_seq  <= '0;
+    end else begin
+      switch_done <= switch_take;
+      if (switch_take) begin
+        switch_seq <= template_flit[HDR_SEQ_LSB+:SEQ_BITS];
+      end
+    end
+  end
+
+  assign ctl.tx_switch     = switch_done;
+  assign ctl.tx_switch_seq = switch_seq;
+
+  // ==========================================================================
+  // Lane clocks
+  // ==========================================================================
+  // Each lane's scrambler and output word run from a gated clock that
+  // follows the lane enable one cycle late. The extra edge after a disable
+  // clears the output word, so a lane enabled again never repeats a stale
+  // training word. Its first one or two words are zero, and it trains only
+  // from the first boundary at which its clock runs.
+
+  logic [LANES-1:0] clock_on;
+  logic [LANES-1:0] lane_clk;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clock_on <= '1;
+    end else begin
+      clock_on <= phy_tx_lane_en;
+    end
+  end
+
+  assign lane_live = clock_on & phy_tx_lane_en;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_clock
+    jj_clock_gate u_clock_gate (
+        .clk      (clk),
+        .en       (clock_on[lane]),
+        .test_en  (1'b0),
+        .clk_gated(lane_clk[lane])
+    );
+  end
+
+  // ==========================================================================
   // Striping, training words and scrambling
   // ==========================================================================
   // Every word that is not a training word advances the lane scrambler, idle
   // words included, so a lane joins the flit stream in step with the peer.
-
-  scr_t  [LANES-1:0] scrambler;
-  word_t [LANES-1:0] lane_word;
-
   // Word 0 of lane l is always chunk l, so the fresh stamp only passes a
   // two-way select and the wide chunk select works from the held copy.
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic  [CHUNK_BITS-1:0] chunk;
     word_t                  flit_word;
+    word_t                  lane_word;
+    word_t                  word_q;
+    scr_t                   scrambler;
 
     assign chunk = CHUNK_BITS'((32'(index) << width) | 32'(lane));
     assign flit_word = index == '0 ? stamped[lane*WORD_BITS+:WORD_BITS] :
@@ -220,28 +305,35 @@ module jj_lane_tx
 
     always_comb begin
       if (train[lane]) begin
-        lane_word[lane] =
-            ts_build(LANE_ID_BITS'(lane), wcount, width, ctl.tx_depth, reseed, ctl.tx_live);
+        lane_word = ts_build(LANE_ID_BITS'(lane), wcount, width, ctl.tx_depth, reseed, ctl.tx_live);
       end else if (flits && (LANE_ID_BITS + 1)'(lane) < width_lanes(width)) begin
-        lane_word[lane] = flit_word ^ scr_bits(scrambler[lane]);
+        lane_word = flit_word ^ scr_bits(scrambler);
       end else begin
-        lane_word[lane] = scr_bits(scrambler[lane]);
+        lane_word = scr_bits(scrambler);
       end
     end
-  end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_scrambler
-    always_ff @(posedge clk) begin
+    always_ff @(posedge lane_clk[lane]) begin
       if (rst) begin
-        scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+        scrambler <= scr_seed(LANE_ID_BITS'(lane));
       end else if (phy_tx_strobe) begin
         if (!train[lane]) begin
-          scrambler[lane] <= scr_next(scrambler[lane]);
+          scrambler <= scr_next(scrambler);
         end else if (reseed) begin
-          scrambler[lane] <= scr_seed(LANE_ID_BITS'(lane));
+          scrambler <= scr_seed(LANE_ID_BITS'(lane));
         end
       end
     end
+
+    always_ff @(posedge lane_clk[lane]) begin
+      if (rst || !phy_tx_lane_en[lane]) begin
+        word_q <= '0;
+      end else if (phy_tx_strobe) begin
+        word_q <= lane_word;
+      end
+    end
+
+    assign phy_tx_data[lane*WORD_BITS+:WORD_BITS] = word_q;
   end
 
   // Training requests of lanes above LANES have no lane to act on
@@ -250,24 +342,9 @@ module jj_lane_tx
     assign unused_train = ^ctl.tx_train[MAX_LANES-1:LANES];
   end
 
-  // Width switch not started yet
-  assign ctl.tx_switch     = 1'b0;
-  assign ctl.tx_switch_seq = '0;
-
-  logic unused_switch;
-  assign unused_switch = ^{ctl.tx_width_next, ctl.tx_switch_arm};
-
   // ==========================================================================
-  // Output register and events
+  // Events
   // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      phy_tx_data <= '0;
-    end else if (phy_tx_strobe) begin
-      phy_tx_data <= lane_word;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -22,7 +22,17 @@ module jj_lane_tx_chk
     input logic                                   slot,
     input logic                                   flits,
     input logic   [                    LANES-1:0] train,
-    input width_e                                 width
+    input width_e                                 width,
+    input logic                                   boundary,
+    input logic                                   flits_q,
+    input width_e                                 width_q,
+    input width_e                                 ctl_width,
+    input width_e                                 ctl_width_next,
+    input logic                                   switch_arm,
+    input logic                                   switch_flit,
+    input logic                                   tx_switch,
+    input logic   [                    LANES-1:0] phy_tx_lane_en,
+    input logic   [                    LANES-1:0] clock_on
 );
 
   default clocking @(posedge clk);
@@ -33,6 +43,25 @@ module jj_lane_tx_chk
   function automatic logic [LANE_ID_BITS:0] width_lanes(input width_e code);
     return (LANE_ID_BITS + 1)'(1) << code;
   endfunction
+
+  function automatic logic [LANES-1:0] lane_mask(input width_e code);
+    return LANES'((64'(1) << width_lanes(code)) - 1);
+  endfunction
+
+  logic armed_q;
+  logic switched_q;
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !switch_arm) begin
+      switched_q <= 1'b0;
+    end else if (tx_switch) begin
+      switched_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Flit FIFO
@@ -69,8 +98,13 @@ module jj_lane_tx_chk
   pop_with_take :
   assert property (enc_pop |-> stamp_take);
 
-  output_holds :
-  assert property (!phy_tx_strobe |=> $stable(phy_tx_data));
+  // A disabled lane's word is undefined, and it is cleared once
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_output
+    output_holds :
+    assert property (!phy_tx_strobe && phy_tx_lane_en[lane] |=> $stable(
+        phy_tx_data[lane*WORD_BITS+:WORD_BITS]
+    ));
+  end
 
   // ==========================================================================
   // Lane control
@@ -83,9 +117,34 @@ module jj_lane_tx_chk
 
   // A lane below the width that trains would drop its share of every flit
   no_training_on_flit_lanes :
-  assert property (phy_tx_strobe && flits |-> (train & LANES'((64'(1) << width_lanes(
+  assert property (phy_tx_strobe && flits |-> (train & lane_mask(width)) == '0);
+
+  // Outside a switch the power manager shows the width in force
+  width_matches_manager :
+  assert property (phy_tx_strobe && boundary && flits_q && flits && !(switch_flit && switch_arm) |->
+      ctl_width == width_q);
+
+  // A flit word the PHY takes was built by a running lane clock
+  flit_lanes_clocked :
+  assert property (phy_tx_strobe && flits |-> (lane_mask(
       width
-  )) - 1)) == '0);
+  ) & phy_tx_lane_en & ~clock_on) == '0);
+
+  // ==========================================================================
+  // Width switch
+  // ==========================================================================
+
+  switch_flit_on_boundary :
+  assert property (stamp_take && switch_flit && switch_arm |-> boundary);
+
+  switch_to_next_width :
+  assert property (stamp_take && switch_flit && switch_arm |-> width == ctl_width_next);
+
+  switch_pulse_follows_take :
+  assert property (armed_q |-> tx_switch == $past(stamp_take && switch_flit && switch_arm));
+
+  one_switch_per_arm :
+  assert property (tx_switch |-> !switched_q);
 
 endmodule
 
@@ -107,5 +166,15 @@ bind jj_lane_tx jj_lane_tx_chk #(
     .slot          (slot),
     .flits         (flits),
     .train         (train),
-    .width         (width)
+    .width         (width),
+    .boundary      (boundary),
+    .flits_q       (flits_q),
+    .width_q       (width_q),
+    .ctl_width     (ctl.tx_width),
+    .ctl_width_next(ctl.tx_width_next),
+    .switch_arm    (ctl.tx_switch_arm),
+    .switch_flit   (stamp.switch_flit),
+    .tx_switch     (ctl.tx_switch),
+    .phy_tx_lane_en(phy_tx_lane_en),
+    .clock_on      (clock_on)
 );

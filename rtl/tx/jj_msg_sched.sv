@@ -10,6 +10,7 @@ module jj_msg_sched
     input logic clk,
     input logic rst,
     input logic credit_burst,
+    input logic switch_arm,
 
     jj_stamp_if.sched      stamp,
     jj_local_if.sched      rx_local,
@@ -39,6 +40,8 @@ module jj_msg_sched
   kind_e                kind_q;
   logic   [        1:0] class_q;
   count_t               count_q;
+  logic                 switch_flit_q;
+  logic                 switched_q;
   logic                 retry_used_q;
   age_t   [CLASSES-1:0] age_q;
   burst_t               burst_q;
@@ -46,8 +49,9 @@ module jj_msg_sched
   logic                 retry_done;
   logic                 control_done;
   logic                 credit_done;
-  logic                 switch_done;
   logic                 counting;
+  logic                 count_start;
+  logic                 count_end;
   logic                 counted_take;
 
   seq_t                 retry_offset;
@@ -57,6 +61,8 @@ module jj_msg_sched
   logic                 control_ok;
 
   count_t               count_d;
+  logic                 switch_flit_d;
+  logic                 switched_d;
   logic                 retry_used_d;
   burst_t               burst_d;
   age_t   [CLASSES-1:0] age_d;
@@ -79,7 +85,6 @@ module jj_msg_sched
   assign retry_done = stamp.take && (kind_q == KIND_RETRY);
   assign control_done = stamp.take && (kind_q == KIND_CONTROL);
   assign credit_done = stamp.take && (kind_q == KIND_CREDIT);
-  assign switch_done = stamp.take && (count_q == count_t'(1));
   assign counted_take = stamp.take && !counting;
 
   // ==========================================================================
@@ -97,27 +102,56 @@ module jj_msg_sched
   assign rx_local.req_ready = !rst && (retry_done || retry_drop);
 
   // ==========================================================================
-  // Control requests and the width switch countdown
+  // Control requests
   // ==========================================================================
-  // Every header of the countdown consumes one count, including the one that
-  // a RETRY replaces, so the counts keep matching wire flits. The request is
-  // completed with the header that holds count one.
 
-  assign control_ok = ctl.req_valid && (ctl.req_type != CTL_WIDTH_SWITCH) && !control_done;
+  assign control_ok = ctl.req_valid && !control_done;
 
-  assign ctl.req_ready = !rst && (control_done || switch_done);
+  assign ctl.req_ready = !rst && control_done;
+
+  // ==========================================================================
+  // Width switch countdown
+  // ==========================================================================
+  // The countdown starts after a take that lane transmit marks as aligned,
+  // because that flit starts a training sequence and so does the switch
+  // flit 32 flits later. Every header of the countdown consumes one count,
+  // including the one that a RETRY replaces. A withdrawn arm abandons the
+  // countdown at once, and a change whose switch flit has gone waits for
+  // the arm to fall.
+
+  assign count_start = switch_arm && stamp.take && stamp.aligned && !counting && !switch_flit_q &&
+      !switched_q;
+  assign count_end = switch_arm && stamp.take && (count_q == count_t'(1));
 
   always_comb begin
-    if (counting) begin
+    if (!switch_arm) begin
+      count_d = '0;
+    end else if (counting) begin
       count_d = stamp.take ? count_q - count_t'(1) : count_q;
-    end else if (ctl.req_valid && (ctl.req_type == CTL_WIDTH_SWITCH)) begin
+    end else if (count_start) begin
       count_d = count_t'(SWITCH_COUNT_START);
     end else begin
       count_d = '0;
     end
   end
 
+  always_comb begin
+    switch_flit_d = switch_flit_q;
+    switched_d    = switched_q;
+    if (!switch_arm) begin
+      switch_flit_d = 1'b0;
+      switched_d    = 1'b0;
+    end else if (count_end) begin
+      switch_flit_d = 1'b1;
+    end else if (stamp.take && switch_flit_q) begin
+      switch_flit_d = 1'b0;
+      switched_d    = 1'b1;
+    end
+  end
+
   assign retry_used_d = (count_d != '0) && (retry_used_q || (retry_done && counting));
+
+  assign stamp.switch_flit = switch_flit_q;
 
   // ==========================================================================
   // Credit burst after training
@@ -254,25 +288,29 @@ module jj_msg_sched
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ack_q        <= '0;
-      msg_q        <= MSG_NOP;
-      kind_q       <= KIND_NOP;
-      class_q      <= '0;
-      count_q      <= '0;
-      retry_used_q <= 1'b0;
-      burst_q      <= '0;
+      ack_q         <= '0;
+      msg_q         <= MSG_NOP;
+      kind_q        <= KIND_NOP;
+      class_q       <= '0;
+      count_q       <= '0;
+      switch_flit_q <= 1'b0;
+      switched_q    <= 1'b0;
+      retry_used_q  <= 1'b0;
+      burst_q       <= '0;
       for (int cls = 0; cls < CLASSES; cls++) begin
         age_q[cls] <= age_t'(CLASSES - 1 - cls);
       end
     end else begin
-      ack_q        <= rx_local.ack;
-      msg_q        <= msg_d;
-      kind_q       <= kind_d;
-      class_q      <= class_d;
-      count_q      <= count_d;
-      retry_used_q <= retry_used_d;
-      burst_q      <= burst_d;
-      age_q        <= age_d;
+      ack_q         <= rx_local.ack;
+      msg_q         <= msg_d;
+      kind_q        <= kind_d;
+      class_q       <= class_d;
+      count_q       <= count_d;
+      switch_flit_q <= switch_flit_d;
+      switched_q    <= switched_d;
+      retry_used_q  <= retry_used_d;
+      burst_q       <= burst_d;
+      age_q         <= age_d;
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// jj_msg_sched_chk.sv : Handshake, rotation and countdown assertions for jj_msg_sched
+// jj_msg_sched_chk.sv : Message scheduler assertions
 // ============================================================================
 
 module jj_msg_sched_chk
@@ -11,7 +11,10 @@ module jj_msg_sched_chk
     input logic                  clk,
     input logic                  rst,
     input logic                  credit_burst,
+    input logic                  switch_arm,
     input logic                  take,
+    input logic                  aligned,
+    input logic                  switch_flit,
     input seq_t                  stamp_ack,
     input msg_t                  stamp_msg,
     input logic                  req_valid,
@@ -36,6 +39,8 @@ module jj_msg_sched_chk
   logic [    CLASSES-1:0][GAP_BITS-1:0] gap_q;
   logic [ BURST_BITS-1:0]               burst_left_q;
   logic [MAX_CLASSES-1:0]               burst_seen_q;
+  logic                                 switched_q;
+  logic                                 count_retry_q;
 
   always_ff @(posedge clk) begin
     armed_q <= !rst;
@@ -141,7 +146,26 @@ module jj_msg_sched_chk
   // Width switch countdown
   // ==========================================================================
   // Every countdown header holds the current count, or the one RETRY that
-  // may replace it, and the count steps down on each take.
+  // may replace it, and the count steps down on each take while armed.
+
+  always_ff @(posedge clk) begin
+    if (rst || !switch_arm) begin
+      switched_q    <= 1'b0;
+      count_retry_q <= 1'b0;
+    end else begin
+      if (switch_flit && take) begin
+        switched_q <= 1'b1;
+      end
+      if (count == '0) begin
+        count_retry_q <= 1'b0;
+      end else if (take && msg_is_retry(stamp_msg)) begin
+        count_retry_q <= 1'b1;
+      end
+    end
+  end
+
+  no_switch_request :
+  assert property (disable iff (rst) ctl_valid |-> ctl_type != 4'(CTL_WIDTH_SWITCH));
 
   countdown_header :
   assert property (disable iff (rst) count != '0 |-> stamp_msg == msg_control(
@@ -150,22 +174,58 @@ module jj_msg_sched_chk
       stamp_msg
   ));
 
+  countdown_start_aligned :
+  assert property (disable iff (rst) armed_q && $past(
+      count == '0
+  ) && count != '0 |-> count == COUNT_BITS'(SWITCH_COUNT_START) && $past(
+      switch_arm && take && aligned && !switch_flit
+  ));
+
   countdown_steps :
   assert property (disable iff (rst) armed_q && $past(
-      count != '0 && take
+      switch_arm && count != '0 && take
   ) |-> count == $past(
       count
   ) - COUNT_BITS'(1));
 
   countdown_holds :
   assert property (disable iff (rst) armed_q && $past(
-      count != '0 && !take
+      switch_arm && count != '0 && !take
   ) |-> count == $past(
       count
   ));
 
+  countdown_abandoned :
+  assert property (disable iff (rst) armed_q && $past(!switch_arm) |-> count == '0 && !switch_flit);
+
+  // The take after count 1 is the switch flit, and one change has one
   countdown_completes :
-  assert property (disable iff (rst) take && count == COUNT_BITS'(1) |-> ctl_ready);
+  assert property (disable iff (rst) armed_q && $past(
+      switch_arm && take && count == COUNT_BITS'(1)
+  ) |-> switch_flit);
+
+  switch_flit_after_countdown :
+  assert property (disable iff (rst) armed_q && !$past(
+      switch_flit
+  ) && switch_flit |-> $past(
+      take && count == COUNT_BITS'(1)
+  ));
+
+  switch_flit_held :
+  assert property (disable iff (rst) armed_q && $past(
+      switch_arm && switch_flit && !take
+  ) |-> switch_flit);
+
+  switch_flit_once :
+  assert property (disable iff (rst) armed_q && $past(switch_flit && take) |-> !switch_flit);
+
+  one_countdown_per_arm :
+  assert property (disable iff (rst) switched_q |-> count == '0 && !switch_flit);
+
+  one_retry_in_countdown :
+  assert property (disable iff (rst) take && count != '0 && msg_is_retry(
+      stamp_msg
+  ) |-> !count_retry_q);
 
 endmodule
 
@@ -176,7 +236,10 @@ bind jj_msg_sched jj_msg_sched_chk #(
     .clk         (clk),
     .rst         (rst),
     .credit_burst(credit_burst),
+    .switch_arm  (switch_arm),
     .take        (stamp.take),
+    .aligned     (stamp.aligned),
+    .switch_flit (stamp.switch_flit),
     .stamp_ack   (stamp.ack),
     .stamp_msg   (stamp.msg),
     .req_valid   (rx_local.req_valid),

@@ -10,12 +10,15 @@ module jj_msg_sched_flat
     input logic clk,
     input logic rst,
     input logic credit_burst,
+    input logic switch_arm,
 
     // Stamp interface
     input  logic stamp_take,
     input  logic stamp_data,
+    input  logic stamp_aligned,
     output seq_t stamp_ack,
     output msg_t stamp_msg,
+    output logic stamp_switch_flit,
 
     // Rx_local interface
     input  seq_t rx_local_ack,
@@ -39,8 +42,10 @@ module jj_msg_sched_flat
   jj_stamp_if stamp ();
   assign stamp.take = stamp_take;
   assign stamp.data = stamp_data;
-  assign stamp_ack  = stamp.ack;
-  assign stamp_msg  = stamp.msg;
+  assign stamp.aligned = stamp_aligned;
+  assign stamp_ack = stamp.ack;
+  assign stamp_msg = stamp.msg;
+  assign stamp_switch_flit = stamp.switch_flit;
 
   jj_local_if rx_local ();
   assign rx_local.ack = rx_local_ack;
@@ -66,6 +71,7 @@ module jj_msg_sched_flat
       .clk(clk),
       .rst(rst),
       .credit_burst(credit_burst),
+      .switch_arm(switch_arm),
       .stamp(stamp.sched),
       .rx_local(rx_local.sched),
       .credit(credit.sched),

@@ -10,11 +10,14 @@ module jj_msg_sched_tb
     input logic clk,
     input logic rst,
     input logic credit_burst,
+    input logic switch_arm,
 
     input  logic take,
     input  logic data,
+    input  logic aligned,
     output seq_t stamp_ack,
     output msg_t stamp_msg,
+    output logic switch_flit,
 
     input  seq_t ack,
     input  logic req_valid,
@@ -39,8 +42,10 @@ module jj_msg_sched_tb
 
   assign stamp_port.take        = take;
   assign stamp_port.data        = data;
+  assign stamp_port.aligned     = aligned;
   assign stamp_ack              = stamp_port.ack;
   assign stamp_msg              = stamp_port.msg;
+  assign switch_flit            = stamp_port.switch_flit;
 
   assign local_port.ack         = ack;
   assign local_port.req_valid   = req_valid;
@@ -63,6 +68,7 @@ module jj_msg_sched_tb
       .clk         (clk),
       .rst         (rst),
       .credit_burst(credit_burst),
+      .switch_arm  (switch_arm),
       .stamp       (stamp_port.sched),
       .rx_local    (local_port.sched),
       .credit      (credit_port.sched),

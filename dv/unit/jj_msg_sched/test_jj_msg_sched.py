@@ -32,7 +32,7 @@ CTL_WIDTH_REQ = 2
 CTL_WIDTH_SWITCH = 4
 CTL_IDLE_REQ = 5
 CTL_RETRAIN = 8
-OTHER_CONTROLS = [CTL_INIT_DONE, CTL_WIDTH_REQ, 3, CTL_IDLE_REQ, 6, 7, CTL_RETRAIN]
+CONTROLS = [CTL_INIT_DONE, CTL_WIDTH_REQ, 3, CTL_IDLE_REQ, 6, 7, CTL_RETRAIN]
 
 
 # ============================================================================
@@ -69,7 +69,9 @@ class Model:
     """Stamp registers, one cycle at a time.
 
     The message loaded in a cycle comes from the inputs of that cycle and is
-    stamped at the next take. The first rule that applies picks it:
+    stamped at the next take. A countdown starts with an aligned take while
+    the switch is armed, once per arm, and a falling arm abandons it. The
+    first rule that applies picks the message:
       1. WIDTH_SWITCH in every countdown header, one RETRY may replace one
       2. CREDIT of the class whose turn it is, if it has missed 15 counted
          headers and would otherwise miss 16
@@ -94,6 +96,8 @@ class Model:
         self.kind = "nop"
         self.cls = 0
         self.count = 0
+        self.switch_flit = False
+        self.switched = False
         self.retry_used = False
         self.burst = 0
         self.counted = 0
@@ -108,17 +112,17 @@ class Model:
         retry_done = take and self.kind == "retry"
         control_done = take and self.kind == "control"
         credit_done = take and self.kind == "credit"
-        switch_done = take and self.count == 1
+        arm = i["switch_arm"]
 
         offset = (i["req_seq"] - i["ack"] - 1) & SEQ_MASK
         covered = not i["req_go_back"] and offset >= 256
         retry_ok = i["req_valid"] and not retry_done and not covered
         drop = i["req_valid"] and not retry_done and covered
-        control_ok = i["ctl_valid"] and i["ctl_type"] != CTL_WIDTH_SWITCH and not control_done
+        control_ok = i["ctl_valid"] and not control_done
 
         out = {
             "req_ready": retry_done or drop,
-            "ctl_ready": control_done or switch_done,
+            "ctl_ready": control_done,
             "sent": [credit_done and self.cls == c and i["value"][c] == (self.msg & 0xFF) for c in range(self.classes)],
         }
 
@@ -128,13 +132,22 @@ class Model:
                 self.last[self.cls] = self.counted
             self.counted += 1
 
-        # Countdown and burst
-        if self.count:
+        # Countdown, switch flit and burst
+        start = arm and take and i["aligned"] and not (self.count or self.switch_flit or self.switched)
+        if not arm:
+            count = 0
+        elif self.count:
             count = self.count - 1 if take else self.count
-        elif i["ctl_valid"] and i["ctl_type"] == CTL_WIDTH_SWITCH:
+        elif start:
             count = SWITCH_COUNT_START
         else:
             count = 0
+        if not arm:
+            self.switch_flit = self.switched = False
+        elif take and self.count == 1:
+            self.switch_flit = True
+        elif take and self.switch_flit:
+            self.switch_flit, self.switched = False, True
         retry_used = count != 0 and (self.retry_used or (retry_done and self.count != 0))
         if i["burst"]:
             burst = self.classes
@@ -212,7 +225,9 @@ class Bench:
         self.covered_rate = 0.2
         self.go_back_rate = 0.1
         self.control_rate = 0.02
-        self.switch_rate = 0.0
+        self.arm_rate = 0.0
+        self.abandon_rate = 0.0
+        self.aligned_rate = 0.25
         self.credit_rate = 0.3
         self.burst_rate = 0.0
         self.credit_classes = list(range(self.classes))
@@ -224,6 +239,12 @@ class Bench:
         self.retries_stamped = []
         self.dropped = 0
         self.switches = []
+        self.abandons = 0
+        self.aligned = set()
+
+        # Power manager: arm level and the cycles left before it falls
+        self.arm = False
+        self.disarm_in = None
 
     @property
     def headers(self):
@@ -240,6 +261,8 @@ class Bench:
         self.reset = False
         self.request = None
         self.control = None
+        self.arm = False
+        self.disarm_in = None
         self.recorded = list(self.value)
         if self.headers:
             self.segments.append([])
@@ -259,16 +282,17 @@ class Bench:
         if self.request is None and random.random() < self.retry_rate:
             self.request = self.new_request()
             self.retries_requested.append(self.request)
-        if self.control is None:
-            if random.random() < self.switch_rate:
-                self.control = (CTL_WIDTH_SWITCH, random.getrandbits(5))
-            elif random.random() < self.control_rate:
-                self.control = (random.choice(OTHER_CONTROLS), random.getrandbits(5))
+        if self.control is None and random.random() < self.control_rate:
+            self.control = (random.choice(CONTROLS), random.getrandbits(5))
+        self.drive_arm()
         take = not self.reset and random.random() < self.take_rate
+        aligned = take and random.random() < self.aligned_rate
         burst = self.burst_next or random.random() < self.burst_rate
         self.burst_next = False
         inputs = {
             "take": take,
+            "aligned": aligned,
+            "switch_arm": self.arm,
             "burst": burst,
             "ack": self.ack,
             "req_valid": self.request is not None,
@@ -283,6 +307,8 @@ class Bench:
         dut.rst.value = int(self.reset)
         dut.credit_burst.value = int(burst)
         dut.take.value = int(take)
+        dut.aligned.value = int(aligned)
+        dut.switch_arm.value = int(self.arm)
         dut.data.value = random.getrandbits(1)
         dut.ack.value = inputs["ack"]
         dut.req_valid.value = int(inputs["req_valid"])
@@ -299,6 +325,7 @@ class Bench:
         stamp_msg = int(dut.stamp_msg.value)
         req_ready = bool(int(dut.req_ready.value))
         ctl_ready = bool(int(dut.ctl_ready.value))
+        switch_flit = bool(int(dut.switch_flit.value))
         sent = int(dut.credit_sent.value)
 
         if self.reset:
@@ -310,6 +337,7 @@ class Bench:
         # Model comparison
         assert stamp_ack == self.model.ack, f"stamp ack {stamp_ack:#x}, model {self.model.ack:#x}"
         assert stamp_msg == self.model.msg, f"stamp msg {decode(stamp_msg)}, model {decode(self.model.msg)}"
+        assert switch_flit == self.model.switch_flit, f"switch flit {switch_flit}"
         counting = self.model.count
         expected = self.model.step(inputs)
         assert req_ready == expected["req_ready"], f"req_ready {req_ready}"
@@ -324,6 +352,11 @@ class Bench:
         stamped_retry = False
         if take:
             self.headers.append((stamp_ack, stamp_msg, counting))
+            if aligned:
+                self.aligned.add(len(self.headers) - 1)
+            if switch_flit:
+                self.switches.append(len(self.headers) - 1)
+                self.disarm_in = random.randint(1, 3)
             kind, go_back, offset = decode(stamp_msg)
             if kind == "retry":
                 assert self.request is not None and req_ready, "RETRY stamped without a request"
@@ -347,8 +380,6 @@ class Bench:
         if req_ready:
             self.request = None
         if ctl_ready:
-            if self.control[0] == CTL_WIDTH_SWITCH:
-                self.switches.append(len(self.headers))
             self.control = None
         for c in range(self.classes):
             if sent >> c & 1:
@@ -361,6 +392,22 @@ class Bench:
             if random.random() < self.credit_rate:
                 self.value[c] = (self.value[c] + random.randint(1, 4)) & 0xFF
         self.previous = inputs
+
+    def drive_arm(self):
+        """Arm from a grant to the switch flit, falling a few cycles after
+        the switch flit or at a random abandon."""
+        if self.reset:
+            return
+        if self.disarm_in is not None:
+            self.disarm_in -= 1
+            if self.disarm_in == 0:
+                self.arm = False
+                self.disarm_in = None
+        elif self.arm and (self.model.count or self.model.switch_flit) and random.random() < self.abandon_rate:
+            self.arm = False
+            self.abandons += 1
+        elif not self.arm and random.random() < self.arm_rate:
+            self.arm = True
 
     # ========================================================================
     # Properties of the stamped header stream
@@ -417,7 +464,7 @@ async def priority_and_rotation(dut):
     """Mixed RETRY, CONTROL, CREDIT and bursts against the model."""
     bench = Bench(dut)
     await bench.start()
-    bench.switch_rate = 0.005
+    bench.arm_rate = 0.005
     bench.burst_rate = 0.01
     for _ in range(5000):
         await bench.cycle()
@@ -477,7 +524,7 @@ async def retry_and_control_flood(dut):
     await bench.start()
     bench.retry_rate = 1.0
     bench.control_rate = 1.0
-    bench.switch_rate = 0.01
+    bench.arm_rate = 0.01
     bench.covered_rate = 0.0
     bench.ack_rate = 0.0
     bench.credit_rate = 0.5
@@ -529,20 +576,23 @@ async def credit_burst(dut):
 
 @cocotb.test()
 async def width_switch_countdown(dut):
-    """Countdowns from 31 to 1 in consecutive headers, one RETRY inside."""
+    """Countdowns from 31 to 1 in consecutive headers, one RETRY inside,
+    each started by an aligned take and followed by the switch flit."""
     bench = Bench(dut)
     await bench.start()
-    bench.switch_rate = 0.05
+    bench.arm_rate = 0.05
     bench.retry_rate = 0.1
     bench.take_rate = 0.8
     for _ in range(4000):
         await bench.cycle()
     bench.check_rotation()
 
-    # The headers before each completion are the countdown
+    # The 31 headers before each switch flit are the countdown, and the
+    # take before them was aligned
     assert len(bench.switches) > 20
     replaced = 0
     for end in bench.switches:
+        assert end - SWITCH_COUNT_START - 1 in bench.aligned, "countdown started on an unaligned take"
         window = bench.headers[end - SWITCH_COUNT_START : end]
         retries = 0
         for position, (_, msg, counting) in enumerate(window):
@@ -560,11 +610,30 @@ async def width_switch_countdown(dut):
 
 
 @cocotb.test()
+async def countdown_abandon(dut):
+    """The arm falls during countdowns and between the last count and the
+    switch flit. Nothing of the abandoned countdown is stamped afterwards,
+    and the next arm starts a fresh one."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.arm_rate = 0.05
+    bench.abandon_rate = 0.03
+    bench.retry_rate = 0.1
+    bench.aligned_rate = 0.5
+    for _ in range(4000):
+        await bench.cycle()
+    bench.check_rotation()
+    dut._log.info("%d switches, %d abandoned countdowns", len(bench.switches), bench.abandons)
+    assert bench.abandons > 20 and len(bench.switches) > 10
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, mid-countdown and mid-burst."""
     bench = Bench(dut)
     await bench.start()
-    bench.switch_rate = 0.02
+    bench.arm_rate = 0.02
+    bench.abandon_rate = 0.01
     bench.retry_rate = 0.2
     bench.control_rate = 0.05
     bench.burst_rate = 0.05

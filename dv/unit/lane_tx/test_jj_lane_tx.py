@@ -22,6 +22,7 @@ SOURCES = [
     "dv/unit/lane_tx/jj_lane_tx_tb.sv",
 ]
 LANE_FIFO_DEPTH = 8
+SWITCH_COUNT_START = 31
 
 
 # ============================================================================
@@ -56,30 +57,91 @@ class Builder:
         return flit, 0
 
 
+class Scheduler:
+    """Message scheduler: countdown from an aligned take while armed, one
+    RETRY allowed in place of a count, random messages otherwise."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.retry_rate = 0.05
+        self.reset()
+
+    def reset(self):
+        self.count = 0
+        self.switch_flit = False
+        self.switched = False
+        self.retry_used = False
+
+    def message(self):
+        if self.count:
+            if not self.retry_used and self.rng.random() < self.retry_rate:
+                return (1 << 9) | self.rng.randrange(256)
+            return lm.SWITCH_CONTROL << 5 | self.count
+        msg = self.rng.randrange(2048)
+        if lm.countdown_of(msg) is not None:
+            msg ^= 1 << 5
+        return msg
+
+    def update(self, arm, take, aligned, msg):
+        """State after this cycle. True when this take is the switch flit."""
+        if not arm:
+            self.reset()
+            return False
+        if not take:
+            return False
+        if self.count:
+            self.retry_used |= msg >> 9 == 1
+            self.count -= 1
+            self.switch_flit = self.count == 0
+            if self.switch_flit:
+                self.retry_used = False
+        elif self.switch_flit:
+            self.switch_flit = False
+            self.switched = True
+            return True
+        elif aligned and not self.switched:
+            self.count = SWITCH_COUNT_START
+        return False
+
+
 class Harness:
     def __init__(self, dut, seed):
         self.dut = dut
         self.lanes = int(dut.LANES.value)
         self.rng = random.Random(seed)
         self.builder = Builder(self.rng)
+        self.scheduler = Scheduler(self.rng)
         self.strobe = lm.strobe_pattern(self.rng, "gap16")
         self.cycle = 0
         self.train = 0
         self.flits = 0
         self.width = 2
+        self.width_next = 2
+        self.arm = 0
+        self.armed_before = 0
+        self.extra = 0
+        self.lane_en = 0
         self.depth = 256
         self.live = 0
         self.link_down = 0
         self.after_down = False
+        self.strobe_before = 0
         self.stats = collections.Counter()
+        self.switches = []
+        self.wait_takes = 0
+        self.armed_before = 0
         self.restart()
 
     def restart(self):
         self.builder.reset()
+        self.scheduler.reset()
         self.wire = lm.WireChecker(self.lanes)
         self.expected = collections.deque()
+        self.last_taken = None
+        self.switch_taken = None
         self.null_seq = 0
         self.pushed = {}
+        self.arm = 0
 
     async def start(self):
         self.dut.rst.value = 1
@@ -95,10 +157,14 @@ class Harness:
         dut.enc_replay.value = 0
         dut.stamp_ack.value = 0
         dut.stamp_msg.value = 0
+        dut.stamp_switch_flit.value = 0
         dut.phy_tx_strobe.value = 0
+        dut.phy_tx_lane_en.value = 0
         dut.tx_train.value = 0
         dut.tx_flits.value = 0
         dut.tx_width.value = 1
+        dut.tx_width_next.value = 1
+        dut.tx_switch_arm.value = 0
         dut.tx_depth.value = 0
         dut.tx_live.value = 0
 
@@ -107,41 +173,80 @@ class Harness:
             await self.step(in_reset=True)
         self.restart()
 
+    def lanes_wanted(self):
+        """Power manager lane enables: the width, training lanes and extras."""
+        return (lanes_mask(self.width) | self.train | self.extra) & lanes_mask(self.lanes)
+
     async def step(self, in_reset=False):
         """One cycle: drive, settle, then check what the design did."""
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle += 1
 
+        # Lane enables move only in the cycle after a strobe
+        if in_reset:
+            self.lane_en = 0
+        elif self.strobe_before:
+            self.lane_en = self.lanes_wanted()
         strobe = next(self.strobe)
+        self.strobe_before = strobe
+
         link_down = self.link_down and not in_reset
         offer = None if in_reset or link_down else self.builder.offer()
         dut.rst.value = int(in_reset)
         dut.link_down.value = int(link_down)
         ack = self.rng.randrange(1024)
-        msg = self.rng.randrange(2048)
+        msg = self.scheduler.message()
         dut.phy_tx_strobe.value = strobe
+        dut.phy_tx_lane_en.value = self.lane_en
         dut.enc_valid.value = int(offer is not None)
         if offer is not None:
             dut.enc_flit.value = offer[0]
             dut.enc_replay.value = offer[1]
         dut.stamp_ack.value = ack
         dut.stamp_msg.value = msg
+        dut.stamp_switch_flit.value = int(self.scheduler.switch_flit)
         dut.tx_train.value = self.train
         dut.tx_flits.value = self.flits
         dut.tx_width.value = lm.WIDTH_CODES[self.width]
+        dut.tx_width_next.value = lm.WIDTH_CODES[self.width_next]
+        dut.tx_switch_arm.value = self.arm
         dut.tx_depth.value = lm.DEPTH_CODES[self.depth]
         dut.tx_live.value = self.live
 
         await ReadOnly()
         take = int(dut.stamp_take.value)
         data = int(dut.stamp_data.value)
+        aligned = int(dut.stamp_aligned.value)
         pop = int(dut.enc_pop.value)
+        tx_switch = int(dut.tx_switch.value)
+        switch_seq = int(dut.tx_switch_seq.value)
         wire = dut.phy_tx_data.value.to_unsigned()
 
         if in_reset:
             assert pop == 0 and take == 0, "transfer taken in reset"
             return
+
+        # Switch flit taken in the cycle before
+        assert tx_switch == int(self.switch_taken is not None), f"tx_switch {tx_switch}"
+        abandoned = self.armed_before and not self.arm and not tx_switch
+        self.armed_before = self.arm
+        if tx_switch:
+            assert switch_seq == lm.flit_seq(self.switch_taken[0]), f"switch SEQ {switch_seq:#x}"
+            self.switches.append((self.width, self.width_next))
+            self.apply_switch()
+        self.switch_taken = None
+        assert not aligned or take, "aligned without a take"
+        waiting = self.arm and not (self.scheduler.count or self.scheduler.switch_flit or self.scheduler.switched)
+        switch = self.scheduler.update(self.arm, take, aligned, msg)
+
+        # A countdown starts within one training sequence of the grant
+        if waiting and take:
+            self.wait_takes += 1
+            if self.scheduler.count:
+                limit = lm.TS_SEQ_WORDS // (lm.CHUNKS // self.width)
+                assert self.wait_takes <= limit, f"countdown started after {self.wait_takes} flits"
+                self.stats["longest_wait"] = max(self.stats["longest_wait"], self.wait_takes)
 
         # Link-down: queued flits dropped without pops, nulls restart at SEQ 0
         if link_down:
@@ -153,9 +258,11 @@ class Harness:
             self.null_seq = 0
             self.after_down = True
             if take:
-                self.expected.append((lm.null_flit(0, ack, msg), None))
+                self.taken(lm.null_flit(0, ack, msg), None, switch)
                 self.stats["null"] += 1
                 self.stats["null_in_link_down"] += 1
+            if abandoned:
+                self.abandon_countdown()
             self.check_wire(strobe, wire)
             return
 
@@ -174,29 +281,79 @@ class Harness:
                 if not replay:
                     self.null_seq = (lm.flit_seq(flit) + 1) & lm.SEQ_MASK
                     self.after_down = False
-                self.expected.append((lm.stamp(flit, ack, msg), self.pushed.pop(id(entry), None)))
+                self.taken(lm.stamp(flit, ack, msg), self.pushed.pop(id(entry), None), switch)
                 self.stats["replay" if replay else "data"] += 1
             else:
-                self.expected.append((lm.null_flit(self.null_seq, ack, msg), None))
+                self.taken(lm.null_flit(self.null_seq, ack, msg), None, switch)
                 self.stats["null"] += 1
                 self.stats["null_after_link_down"] += int(self.after_down)
+                self.stats["null_at_full_load"] += int(self.builder.rate == 1.0)
+        if abandoned:
+            self.abandon_countdown()
 
         self.check_wire(strobe, wire)
+
+    def taken(self, flit, pushed, switch):
+        """A flit stamped for the wire, with its switch and cancel marks."""
+        entry = [flit, pushed, switch, False]
+        self.expected.append(entry)
+        self.last_taken = entry
+        if switch:
+            self.switch_taken = entry
+
+    def arm_switch(self, width):
+        """Grant of a change to width: the receiver learns the width from
+        the request, and the countdown waits for alignment."""
+        self.width_next = width
+        self.wire.width_next = width
+        self.arm = 1
+        self.wait_takes = 0
+
+    def apply_switch(self):
+        """Power manager after tx_switch: new width, returning lanes leave
+        training, leaving lanes are disabled with the next enable update."""
+        self.width = self.width_next
+        self.train &= ~lanes_mask(self.width)
+        self.arm = 0
+
+    def abandon_countdown(self):
+        """The arm fell before a switch flit, so the receiver drops the
+        countdown after the last flit stamped with it."""
+        if self.last_taken is not None and any(entry is self.last_taken for entry in self.expected):
+            self.last_taken[3] = True
+        else:
+            self.wire.cancel_switch()
 
     def check_wire(self, strobe, wire):
         """Wire words taken by the PHY."""
         if strobe:
             words = [(wire >> (lm.WORD_BITS * lane)) & lm.WORD_MASK for lane in range(self.lanes)]
-            flit = self.wire.word(words)
-            if flit is not None:
+            enabled = [bool(self.lane_en >> lane & 1) for lane in range(self.lanes)]
+            flit = self.wire.word(words, enabled)
+            if flit == lm.LOST:
+                assert not self.flits, "flit lost while flits run"
+                if self.expected.popleft()[3]:
+                    self.wire.cancel_switch()
+                self.stats["lost"] += 1
+            elif flit is not None:
                 assert self.expected, "flit on the wire that was never stamped"
-                want, _ = self.expected.popleft()
+                want, _, switch, cancel = self.expected.popleft()
                 assert flit == want, f"wire flit {flit_diff(flit, want)}"
+                assert self.wire.last_was_switch == switch, f"switch flit on the wire {self.wire.last_was_switch}"
+                if cancel:
+                    self.wire.cancel_switch()
                 self.stats["checked"] += 1
 
     async def run(self, cycles):
         for _ in range(cycles):
             await self.step()
+
+    async def run_until(self, condition, limit):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        assert condition(), f"no progress in {limit} cycles"
 
 
 def flit_diff(got, want):
@@ -267,7 +424,7 @@ async def fall_through_latency(dut):
     width = max(lm.widths_for(lanes))
     harness.train = lanes_mask(lanes)
     harness.width = width
-    await harness.run(24)
+    await harness.run(40)
     harness.flits = 1
     harness.train = 0
     harness.builder.rate = 0.1
@@ -276,9 +433,9 @@ async def fall_through_latency(dut):
     measured = collections.Counter()
     original = harness.wire.word
 
-    def timed(words):
-        flit = original(words)
-        if flit is not None and harness.expected:
+    def timed(*args):
+        flit = original(*args)
+        if flit not in (None, lm.LOST) and harness.expected:
             pushed = harness.expected[0][1]
             if pushed is not None and pushed[1]:
                 measured[harness.cycle - pushed[0]] += 1
@@ -332,6 +489,130 @@ async def link_down_under_traffic(dut):
     assert stats["null_in_link_down"] > 0 and stats["null_after_link_down"] > 0 and stats["checked"] > 300
 
 
+async def bring_up(harness, width):
+    """Train at width, then run flits."""
+    harness.flits = 0
+    harness.train = lanes_mask(width)
+    harness.width = width
+    await harness.run(40)
+    harness.flits = 1
+    harness.train = 0
+    await harness.run(20)
+
+
+async def change_width(harness, width, settle):
+    """One granted change: returning lanes train beside the flits for settle
+    cycles, then the countdown runs to the switch flit."""
+    if width > harness.width:
+        harness.train |= lanes_mask(width) & ~lanes_mask(harness.width)
+        await harness.run(settle)
+    harness.arm_switch(width)
+    await harness.run_until(lambda: not harness.arm, 1200)
+
+
+def switch_plan(widths):
+    """Width steps that cover every ordered pair, from the widest width."""
+    left = [(a, b) for a in widths for b in widths if a != b]
+    current = widths[-1]
+    plan = []
+    while left:
+        step = next((pair for pair in left if pair[0] == current), left[0])
+        if step[0] != current:
+            plan.append(step[0])
+        plan.append(step[1])
+        left.remove(step)
+        if (current, step[0]) in left:
+            left.remove((current, step[0]))
+        current = step[1]
+    return plan
+
+
+@cocotb.test()
+async def width_switch_steps(dut):
+    """Every step up and down and every direct jump, under full and light
+    load, with returning lanes training beside the flits."""
+    harness = Harness(dut, seed=31)
+    await harness.start()
+    lanes = harness.lanes
+    widths = lm.widths_for(lanes)
+    await bring_up(harness, widths[-1])
+
+    returning = 0
+    full_load_switches = 0
+    plan = switch_plan(widths) * 2
+    for number, width in enumerate(plan):
+        old = harness.width
+        harness.strobe = lm.strobe_pattern(harness.rng, harness.rng.choice(["gap16", "random", "full"]))
+        harness.builder.rate = [1.0, 0.3, 1.0, 0.02][number % 4]
+        harness.extra = harness.rng.getrandbits(lanes) & ~lanes_mask(max(old, width))
+        await harness.run(30)
+        nulls = harness.stats["null"]
+        await change_width(harness, width, harness.rng.randint(0, 100))
+        assert harness.switches[-1] == (old, width)
+        if harness.builder.rate == 1.0:
+            assert harness.stats["null"] == nulls, "null flit during a switch at full load"
+            full_load_switches += 1
+        returning += max(0, width - old)
+        await harness.run(harness.rng.randint(60, 200))
+        assert harness.wire.width == width
+    await harness.run(40)
+
+    stats = harness.stats
+    dut._log.info("%d switches, %d at full load, flits: %s", len(harness.switches), full_load_switches, dict(stats))
+    assert len(harness.switches) == len(plan)
+    assert harness.wire.returned == returning, f"{harness.wire.returned} lanes returned from the seed"
+    assert full_load_switches == len(plan) // 2
+
+
+@cocotb.test()
+async def width_switch_abandon(dut):
+    """A retrain or link-down during the countdown abandons the change: no
+    tx_switch, flits stop at the next boundary and training runs at the
+    width in force. Returning lanes of a failed widening are disabled."""
+    harness = Harness(dut, seed=37)
+    await harness.start()
+    lanes = harness.lanes
+    widths = lm.widths_for(lanes)
+    await bring_up(harness, widths[-1])
+
+    abandoned = 0
+    for round_index in range(3 * len(widths)):
+        old = harness.width
+        width = harness.rng.choice([w for w in widths if w != old])
+        harness.builder.rate = harness.rng.choice([1.0, 0.3])
+        if width > old:
+            harness.train |= lanes_mask(width) & ~lanes_mask(old)
+            await harness.run(harness.rng.randint(0, 40))
+        switches = len(harness.switches)
+        harness.arm_switch(width)
+        flit_cycles = lm.CHUNKS // old
+        await harness.run(harness.rng.randint(1, 36 * flit_cycles))
+
+        # Retrain or link-down while the change is armed
+        down = round_index % 2
+        harness.arm = 0
+        harness.link_down = down
+        await harness.step()
+        harness.flits = 0
+        harness.train = lanes_mask(harness.width)
+        await harness.run(harness.rng.randint(1, 4))
+        harness.link_down = 0
+        await harness.run(40)
+        if len(harness.switches) == switches:
+            abandoned += 1
+            assert harness.width == old
+        assert harness.wire.last_ts[0]["width"] == lm.WIDTH_CODES[harness.width]
+        assert not harness.wire.switch_next and harness.wire.remaining is None
+
+        harness.flits = 1
+        harness.train = 0
+        await harness.run(harness.rng.randint(60, 150))
+
+    stats = harness.stats
+    dut._log.info("%d changes abandoned of %d, flits: %s", abandoned, 3 * len(widths), dict(stats))
+    assert abandoned >= 2 * len(widths)
+
+
 @cocotb.test()
 async def training_lane_below_width(dut):
     """The checker rejects a flit lane that is also asked to train."""
@@ -352,7 +633,13 @@ async def training_lane_below_width(dut):
 
 @pytest.mark.parametrize("lanes", [4, 8, 16])
 def test_jj_lane_tx(lanes):
-    for testcase in ("traffic_at_every_width", "fall_through_latency", "link_down_under_traffic"):
+    for testcase in (
+        "traffic_at_every_width",
+        "fall_through_latency",
+        "link_down_under_traffic",
+        "width_switch_steps",
+        "width_switch_abandon",
+    ):
         run(
             "jj_lane_tx_tb",
             "test_jj_lane_tx",
