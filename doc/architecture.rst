@@ -142,6 +142,36 @@ Replay read issued to the flit offered to the builder    1
 
 The message scheduler recomputes the MSG every cycle from the state of the cycle before, so the MSG never depends on the take by lane transmit. The hole timer starts when the RX checker loads a request into its request register, which holds one request until the scheduler stamps it.
 
+3.4 Transmit width switch
+-------------------------
+
+The power manager grants a width change by raising tx_switch_arm with the new width on tx_width_next. Lane transmit and the message scheduler then place the countdown and the switch flit without losing a flit slot, and the power manager completes the change when lane transmit reports the switch flit. The signals are listed in the table below.
+
+==================  ================  ==============================================
+Signal              Driver            Meaning
+==================  ================  ==============================================
+tx_switch_arm       Power manager     Level from the grant until tx_switch. A fall
+                                      before the switch flit abandons the change.
+tx_width_next       Power manager     Granted width
+stamp.aligned       Lane transmit     The flit taken in this cycle starts at a word
+                                      slot whose wire-word count is a multiple of 8
+stamp.switch_flit   Scheduler         The flit stamped at the next take is the
+                                      switch flit
+tx_switch           Lane transmit     High for one cycle, the cycle after the take
+                                      of the switch flit
+tx_switch_seq       Lane transmit     SEQ field of the switch flit, data or null,
+                                      valid with tx_switch and held until the next
+                                      switch
+==================  ================  ==============================================
+
+Flits start at a sequence boundary and follow each other without a gap, so a flit of L word slots always starts at a wire-word count that is a multiple of L, and every 32nd flit after an aligned one is aligned again. The scheduler takes tx_switch_arm directly and starts the countdown after the first aligned take while it is high, so the header with count 31 goes on the next flit and the switch flit is the 32nd flit after the aligned one. The wait for an aligned take is at most 7 flits at x16, 3 at x8, 1 at x4 and none at x2. Each take in the countdown consumes one count, and one header may carry a RETRY in its place. After the take of count 1 the scheduler holds stamp.switch_flit until the next take, and it starts no second countdown until the arm has fallen.
+
+Lane transmit stripes the flit taken with stamp.switch_flit at tx_width_next and keeps that width in its own register until the flits stop. At the same boundary it ends the training of the lanes below the new width, so their scramblers send the switch flit from the seed. The leaving lanes send their scrambler masks until the power manager disables them. The power manager must show the new width on tx_width before the next sequence boundary, 8 word slots after the start of the switch flit, and lane transmit asserts this there.
+
+A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits.
+
+The switch takes no flit slot, so under full load the TX stream stalls no longer than it does in steady state at the narrower width. At x2 a flit leaves every 8 word slots, and the lane FIFO and the builder credits pass that rate back to the packer. The packer accepts a 16-slot beat whenever its slot FIFO has room, and each flit frees 15 slots, so the longest run without an accepted beat is two flit times at x2, about 17 cycles at 15 strobes in 16. A narrowing first fills the 8 lane FIFO entries while the stream keeps running. A change back to x16 drains the FIFO at one flit per word slot through the unchanged fall-through path, so the TX latency returns to its x16 figure.
+
 4 Memories
 ==========
 
@@ -186,6 +216,8 @@ Each domain has its own active-low reset input, asserted asynchronously and rele
 The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
 
 Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
+
+Lane transmit runs the scrambler and the output word of each lane from a gated clock through ``jj_clock_gate``. The gate enable is a register that holds the lane's phy_tx_lane_en of the cycle before, so a lane clock runs from the second cycle of an enable to the first cycle after a disable. That last edge clears the output word, so a lane enabled again sends zero in its first one or two word slots and never repeats an old training word. A lane starts training only at a sequence boundary at which its clock runs, and its scrambler state is undefined from a disable until the RESEED word of its next training.
 
 6 Integration
 =============

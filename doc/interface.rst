@@ -466,7 +466,7 @@ A flit is passed to the FEC decoder only when every one of its words on the lane
 5.5 Training sequence
 ---------------------
 
-Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. The start of flits, and the transmit width while no flits run, also change only at a sequence boundary where no flit is partly sent. A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler.
+Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. The start of flits, and the transmit width while no flits run, also change only at a sequence boundary where no flit is partly sent. A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler. A lane whose transmitter has just been enabled sends zero in its first one or two word slots, and its scrambler state is undefined until it sends a word with RESEED = 1.
 
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
@@ -646,7 +646,7 @@ On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on
 
 Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt.
 
-A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width. A retrain or link-down during a countdown abandons the change, and the transmitter trains at the width in force on the wire at that moment.
+A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width. A retrain or link-down during a countdown abandons the change, and the transmitter trains at the width in force on the wire at that moment. The transmitter then stops its countdown, and at most one more header carries WIDTH_SWITCH.
 
 9 Low-power idle
 ================

@@ -258,12 +258,13 @@ def countdown_of(flit):
 class WireChecker:
     """Decodes unskewed wire words and returns whole flits in order.
 
-    Words of disabled lanes are not taken, and such a lane's scrambler is
+    Words of disabled lanes are not taken. A disabled lane's scrambler is
     unknown until its next RESEED word, and a flit with a word on a disabled
-    lane is lost (returned as LOST). An enabled lane with a known
-    scrambler that carries no flit word must send its mask alone. Width
-    switch countdown headers place the switch flit, which starts at a word
-    slot that is a multiple of 8 and is striped at width_next.
+    lane is lost (returned as LOST). An enabled lane with a known scrambler
+    that carries no flit word must send its mask alone. The caller passes
+    each flit to count_down, whose countdown headers place the switch flit.
+    That flit must start at a word slot that is a multiple of 8, and it is
+    striped at width_next.
     """
 
     def __init__(self, lanes):
@@ -361,11 +362,7 @@ class WireChecker:
             self.index += 1
             if self.index == CHUNKS // self.width:
                 self.last_was_switch = self.in_switch_flit
-                if self.lost:
-                    result = LOST
-                else:
-                    result = destripe(self.pending, self.width)
-                    self.count_down(result)
+                result = LOST if self.lost else destripe(self.pending, self.width)
                 self.pending = []
                 self.lost = False
                 self.index = 0

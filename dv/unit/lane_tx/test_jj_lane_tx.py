@@ -139,6 +139,8 @@ class Harness:
         self.expected = collections.deque()
         self.last_taken = None
         self.switch_taken = None
+        self.ignore_take = False
+        self.wcount = 0
         self.null_seq = 0
         self.pushed = {}
         self.arm = 0
@@ -229,14 +231,18 @@ class Harness:
 
         # Switch flit taken in the cycle before
         assert tx_switch == int(self.switch_taken is not None), f"tx_switch {tx_switch}"
-        abandoned = self.armed_before and not self.arm and not tx_switch
+        self.ignore_take = False
+        if self.armed_before and not self.arm and not tx_switch:
+            self.abandon_countdown()
         self.armed_before = self.arm
         if tx_switch:
             assert switch_seq == lm.flit_seq(self.switch_taken[0]), f"switch SEQ {switch_seq:#x}"
             self.switches.append((self.width, self.width_next))
             self.apply_switch()
         self.switch_taken = None
-        assert not aligned or take, "aligned without a take"
+        # Wire-word count from reset, one per strobe
+        assert aligned == (take and self.wcount % lm.TS_SEQ_WORDS == 0), f"aligned {aligned} at {self.wcount}"
+        self.wcount += strobe
         waiting = self.arm and not (self.scheduler.count or self.scheduler.switch_flit or self.scheduler.switched)
         switch = self.scheduler.update(self.arm, take, aligned, msg)
 
@@ -261,8 +267,6 @@ class Harness:
                 self.taken(lm.null_flit(0, ack, msg), None, switch)
                 self.stats["null"] += 1
                 self.stats["null_in_link_down"] += 1
-            if abandoned:
-                self.abandon_countdown()
             self.check_wire(strobe, wire)
             return
 
@@ -288,14 +292,15 @@ class Harness:
                 self.stats["null"] += 1
                 self.stats["null_after_link_down"] += int(self.after_down)
                 self.stats["null_at_full_load"] += int(self.builder.rate == 1.0)
-        if abandoned:
-            self.abandon_countdown()
 
         self.check_wire(strobe, wire)
 
     def taken(self, flit, pushed, switch):
-        """A flit stamped for the wire, with its switch and cancel marks."""
-        entry = [flit, pushed, switch, False]
+        """A flit stamped for the wire, with its switch, cancel and ignore
+        marks. The take in the cycle of an abandon may still carry the
+        countdown header loaded before it, and the receiver ignores it."""
+        entry = [flit, pushed, switch, False, self.ignore_take]
+        self.ignore_take = False
         self.expected.append(entry)
         self.last_taken = entry
         if switch:
@@ -318,11 +323,12 @@ class Harness:
 
     def abandon_countdown(self):
         """The arm fell before a switch flit, so the receiver drops the
-        countdown after the last flit stamped with it."""
+        countdown after the last flit stamped before the fall."""
         if self.last_taken is not None and any(entry is self.last_taken for entry in self.expected):
             self.last_taken[3] = True
         else:
             self.wire.cancel_switch()
+        self.ignore_take = True
 
     def check_wire(self, strobe, wire):
         """Wire words taken by the PHY."""
@@ -337,9 +343,11 @@ class Harness:
                 self.stats["lost"] += 1
             elif flit is not None:
                 assert self.expected, "flit on the wire that was never stamped"
-                want, _, switch, cancel = self.expected.popleft()
+                want, _, switch, cancel, ignore = self.expected.popleft()
                 assert flit == want, f"wire flit {flit_diff(flit, want)}"
                 assert self.wire.last_was_switch == switch, f"switch flit on the wire {self.wire.last_was_switch}"
+                if not ignore:
+                    self.wire.count_down(flit)
                 if cancel:
                     self.wire.cancel_switch()
                 self.stats["checked"] += 1
@@ -566,17 +574,21 @@ async def width_switch_steps(dut):
 
 @cocotb.test()
 async def width_switch_abandon(dut):
-    """A retrain or link-down during the countdown abandons the change: no
-    tx_switch, flits stop at the next boundary and training runs at the
-    width in force. Returning lanes of a failed widening are disabled."""
+    """A retrain or link-down while a change is armed: before the countdown
+    starts, inside it, between count 1 and the switch flit, and just after
+    the switch flit. Until the switch flit there is no tx_switch, and
+    training runs at the old width, which is the width in force. Returning
+    lanes of an abandoned widening are disabled."""
     harness = Harness(dut, seed=37)
     await harness.start()
     lanes = harness.lanes
     widths = lm.widths_for(lanes)
     await bring_up(harness, widths[-1])
+    scheduler = harness.scheduler
 
     abandoned = 0
-    for round_index in range(3 * len(widths)):
+    rounds = 4 * len(widths)
+    for round_index in range(rounds):
         old = harness.width
         width = harness.rng.choice([w for w in widths if w != old])
         harness.builder.rate = harness.rng.choice([1.0, 0.3])
@@ -585,11 +597,19 @@ async def width_switch_abandon(dut):
             await harness.run(harness.rng.randint(0, 40))
         switches = len(harness.switches)
         harness.arm_switch(width)
-        flit_cycles = lm.CHUNKS // old
-        await harness.run(harness.rng.randint(1, 36 * flit_cycles))
+        mode = round_index % 4
+        if mode == 0:
+            await harness.run(harness.rng.randint(1, 30 * lm.CHUNKS // old))
+        elif mode == 1:
+            count = harness.rng.randint(1, SWITCH_COUNT_START)
+            await harness.run_until(lambda: scheduler.count == count, 1200)
+        elif mode == 2:
+            await harness.run_until(lambda: scheduler.switch_flit, 1200)
+        else:
+            await harness.run_until(lambda: harness.switch_taken is not None, 1200)
 
         # Retrain or link-down while the change is armed
-        down = round_index % 2
+        down = round_index // 4 % 2
         harness.arm = 0
         harness.link_down = down
         await harness.step()
@@ -598,9 +618,11 @@ async def width_switch_abandon(dut):
         await harness.run(harness.rng.randint(1, 4))
         harness.link_down = 0
         await harness.run(40)
-        if len(harness.switches) == switches:
+        if mode < 3:
+            assert len(harness.switches) == switches and harness.width == old
             abandoned += 1
-            assert harness.width == old
+        else:
+            assert harness.switches[-1] == (old, width)
         assert harness.wire.last_ts[0]["width"] == lm.WIDTH_CODES[harness.width]
         assert not harness.wire.switch_next and harness.wire.remaining is None
 
@@ -609,8 +631,43 @@ async def width_switch_abandon(dut):
         await harness.run(harness.rng.randint(60, 150))
 
     stats = harness.stats
-    dut._log.info("%d changes abandoned of %d, flits: %s", abandoned, 3 * len(widths), dict(stats))
-    assert abandoned >= 2 * len(widths)
+    dut._log.info("%d changes abandoned of %d, flits: %s", abandoned, rounds, dict(stats))
+
+
+@cocotb.test()
+async def lane_clock_gating(dut):
+    """Lanes above the width are enabled, trained and disabled at random
+    while flits run. Every word a lane sends after its RESEED follows the
+    rules, and the clock of a lane stops from the second cycle of a
+    disable."""
+    harness = Harness(dut, seed=41)
+    await harness.start()
+    lanes = harness.lanes
+    widths = lm.widths_for(lanes)
+    clock_on = dut.u_lane_tx.clock_on
+    stopped = 0
+    for width in widths[:-1] * 2:
+        await bring_up(harness, width)
+        spare = lanes_mask(lanes) & ~lanes_mask(width)
+        harness.builder.rate = harness.rng.choice([1.0, 0.3])
+        harness.strobe = lm.strobe_pattern(harness.rng, harness.rng.choice(["gap16", "random", "full"]))
+        enabled_before = harness.lane_en
+        for _ in range(80):
+            harness.extra = harness.rng.getrandbits(lanes) & spare
+            harness.train = harness.rng.getrandbits(lanes) & harness.extra
+            for _ in range(harness.rng.randint(1, 24)):
+                await harness.step()
+                running = int(clock_on.value)
+                assert running == enabled_before, f"lane clocks {running:#x} for enables {enabled_before:#x}"
+                stopped += bin(~running & lanes_mask(lanes)).count("1")
+                enabled_before = harness.lane_en
+        harness.extra = 0
+        harness.train = 0
+        await harness.run(20)
+
+    stats = harness.stats
+    dut._log.info("%d lane cycles with the clock stopped, flits: %s", stopped, dict(stats))
+    assert stopped > 1000 and stats["checked"] > 100
 
 
 @cocotb.test()
@@ -639,6 +696,7 @@ def test_jj_lane_tx(lanes):
         "link_down_under_traffic",
         "width_switch_steps",
         "width_switch_abandon",
+        "lane_clock_gating",
     ):
         run(
             "jj_lane_tx_tb",
