@@ -75,6 +75,7 @@ module jj_lane_rx_tb
   assign stamp.msg           = stamp_msg;
   assign stamp_take          = stamp.take;
   assign stamp_data          = stamp.data;
+  assign stamp.switch_flit   = 1'b0;
 
   assign ctl.tx_width        = width_e'(tx_width);
   assign ctl.tx_train        = tx_train;
@@ -104,17 +105,18 @@ module jj_lane_rx_tb
   jj_lane_tx #(
       .LANES(LANES)
   ) u_lane_tx (
-      .clk          (clk),
-      .rst          (rst),
-      .link_down    (1'b0),
-      .enc          (enc),
-      .stamp        (stamp),
-      .ctl          (ctl),
-      .phy_tx_data  (phy_tx_data),
-      .phy_tx_strobe(phy_tx_strobe),
-      .flit_sent    (flit_sent),
-      .replay_sent  (replay_sent),
-      .null_sent    (null_sent)
+      .clk           (clk),
+      .rst           (rst),
+      .link_down     (1'b0),
+      .enc           (enc),
+      .stamp         (stamp),
+      .ctl           (ctl),
+      .phy_tx_data   (phy_tx_data),
+      .phy_tx_strobe (phy_tx_strobe),
+      .phy_tx_lane_en({LANES{1'b1}}),
+      .flit_sent     (flit_sent),
+      .replay_sent   (replay_sent),
+      .null_sent     (null_sent)
   );
 
   jj_lane_rx #(
