@@ -75,21 +75,22 @@ long:
 measure:
 	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 dv/top/measure_link.py
 
-# ASAP7 synthesis and timing of each unit, as UNIT.LANES-DEPTH-CLASSES,
-# smallest first
-SYNTH_RUNS ?= jj_credit_mgr.16-256-4 jj_msg_sched.16-256-4 jj_retry_ctrl.16-256-4 \
-              jj_power_mgr.16-256-4 jj_regs.16-256-4 jj_rx_unpack.16-256-4 \
-              jj_tx_packer.16-256-4 jj_rx_check.16-256-4 jj_replay_buf.16-256-4 \
-              jj_reorder_buf.16-256-4 jj_crc_pipe.16-256-4 jj_fec_dec.16-256-4 \
-              jj_lane_tx.16-256-4 jj_flit_builder.16-256-4 jj_lane_rx.16-256-4
-SYNTH_JOBS ?= 3
+# ASAP7 synthesis of each unit of jj_dll, then timing of the whole block
+SYNTH_BUILD ?= 16-256-4
+SYNTH_JOBS  ?= 2
 
 synth:
-	$(MAKE) --no-print-directory -j$(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_RUNS))
-	BUILD_DIR=$(BUILD_DIR) syn/synth.sh table $(SYNTH_RUNS)
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh elab $(SYNTH_BUILD)
+	$(MAKE) --no-print-directory -j$(SYNTH_JOBS) \
+	  $$(BUILD_DIR=$(BUILD_DIR) syn/synth.sh runs $(SYNTH_BUILD) | sed 's/^/synth-/')
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh whole $(SYNTH_BUILD)
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh table $(SYNTH_BUILD)
 
 synth-%:
 	BUILD_DIR=$(BUILD_DIR) syn/synth.sh $*
+
+synth-parts-%:
+	BUILD_DIR=$(BUILD_DIR) syn/synth.sh parts $*
 
 pnr:
 	@echo "make $@: not built yet" >&2; exit 1

@@ -1,13 +1,14 @@
 # ============================================================================
-# sta.tcl : Slow-corner timing report of one synthesized unit
+# sta.tcl : Slow-corner timing report of a synthesized netlist
 # ============================================================================
 
 suppress_msg 1212
 foreach lib $env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $env(STA_DIR)/blackboxes.v
-read_verilog $env(STA_DIR)/netlist.v
+foreach netlist $env(STA_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $env(STA_TOP)
 read_sdc [file dirname [info script]]/constraints.sdc
 
@@ -15,7 +16,7 @@ report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields
 report_checks -path_delay min -group_path_count 1 -digits 1
 
 # ============================================================================
-# Summary lines
+# Path description
 # ============================================================================
 
 # A register is named by the net on its output, the closest thing to the
@@ -31,13 +32,49 @@ proc register_name {pin} {
   }
 }
 
-# Worst setup paths with their depth in cells, the clock port left out
-set depths {}
-foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoint_path_count 1] {
+# Named nets along a path, bit indices dropped. Nets that synthesis made
+# up (_123_) carry no RTL name and are left out.
+proc path_nets {pins} {
+  set names {}
+  foreach pin $pins {
+    if {[get_property $pin is_port]} {
+      set name [get_full_name $pin]
+    } else {
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq ""} {
+        continue
+      }
+      set name [get_full_name $net]
+    }
+    regsub {\[[0-9]+\]$} $name {} name
+    if {[regexp {(^|/)_[0-9]+_$} $name] || $name in {clk core_clk apb_clk}} {
+      continue
+    }
+    if {[lindex $names end] ne $name} {
+      lappend names $name
+    }
+  }
+  return $names
+}
+
+# Pins from endpoint back to startpoint, without the clock port, which is
+# not a logic level
+proc path_pins {path_end} {
   set pins [[$path_end path] pins]
   if {[get_name [lindex $pins end]] in {clk core_clk apb_clk}} {
     set pins [lrange $pins 0 end-1]
   }
+  return $pins
+}
+
+# ============================================================================
+# Summary lines
+# ============================================================================
+
+# Worst setup paths with their depth in cells
+set depths {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoint_path_count 1] {
+  set pins [path_pins $path_end]
   set levels 0
   foreach pin $pins {
     if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
@@ -52,17 +89,44 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoin
     [register_name [lindex $pins end]] [register_name [lindex $pins 0]]]
 }
 
-# Black boxes count as cells without area
-set area 0.0
-set cells 0
-foreach cell [get_cells *] {
-  incr cells
-  set lib_cell [get_property $cell liberty_cell]
-  if {$lib_cell ne "NULL"} {
-    set area [expr {$area + [get_property $lib_cell area]}]
+# Every failing endpoint, worst path only
+foreach {check delay} {setup max hold min} {
+  foreach path_end [find_timing_paths -path_delay $delay -group_path_count 1000000 \
+                      -endpoint_path_count 1 -slack_max -1e-15] {
+    set pins [path_pins $path_end]
+    puts [format "VIOLATION %s %.1f %s %s THROUGH %s" $check [expr {[$path_end slack] * 1e12}] \
+      [register_name [lindex $pins end]] [register_name [lindex $pins 0]] \
+      [join [path_nets [lreverse $pins]] " "]]
   }
 }
 
-puts [format "RESULT %d %.1f %.1f %.1f %d" $cells $area \
-  [expr {[sta::worst_slack_cmd max] * 1e12}] [expr {[sta::worst_slack_cmd min] * 1e12}] \
+# Leaf cells with their area, macros counted apart
+set area 0.0
+set cells 0
+set macros 0
+foreach cell [get_cells -hierarchical *] {
+  set lib_cell [get_property $cell liberty_cell]
+  if {$lib_cell eq "NULL" || $lib_cell eq ""} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [get_property $lib_cell area]}]
+  if {[get_name $lib_cell] eq $env(STA_MACRO)} {
+    incr macros
+  }
+}
+
+# A netlist with no timed path of a kind reports none for that slack
+proc slack_text {delay} {
+  set slack [sta::worst_slack_cmd $delay]
+  if {abs($slack) > 1.0} {
+    return none
+  }
+  return [format %.1f [expr {$slack * 1e12}]]
+}
+
+if {![llength $depths]} {
+  set depths none
+}
+puts [format "RESULT %d %d %.1f %s %s %s" $cells $macros $area [slack_text max] [slack_text min] \
   [lindex $depths 0]]

@@ -1,55 +1,41 @@
 #!/usr/bin/env bash
 # ============================================================================
-# synth.sh : ASAP7 synthesis and static timing of one unit
+# synth.sh : ASAP7 synthesis and static timing of jj_dll and its units
 # ============================================================================
-# Usage: syn/synth.sh UNIT.LANES-DEPTH-CLASSES, or syn/synth.sh table RUN...
+# Usage: syn/synth.sh elab|runs|whole|table LANES-DEPTH-CLASSES,
+#        or syn/synth.sh UNIT.LANES-DEPTH-CLASSES
 set -euo pipefail
 export TMPDIR=/tmp
-root=${BUILD_DIR:-build}/syn
 
-# ============================================================================
-# Results table
-# ============================================================================
+# The body is one block, so bash reads it whole before it starts. An edit
+# to this file during a long run then cannot corrupt the running copy.
+{
 
-# A run that did not finish, or that misses setup or hold, fails the target
-if [[ $1 == table ]]; then
-  shift
-  format='%-16s %-28s %-8s %-10s %-9s %-9s %-6s %-6s %s\n'
-  rule=(================ ============================ ======== ========== ========= ========= ====== ====== ============)
-  {
-    printf "$format" "${rule[@]}"
-    printf "$format" Unit Parameters Cells 'Area um2' 'Setup ps' 'Hold ps' Depth 'Time s' Result
-    printf "$format" "${rule[@]}"
-    for run in "$@"; do
-      row=$root/${run/./-}/row
-      if [[ -s $row ]]; then
-        read -r unit _ status params cells area setup hold levels seconds <"$row"
-      else
-        read -r unit status params cells area setup hold levels seconds <<<"${run%%.*} missing - - - - - - -"
-      fi
-      if [[ $status == done ]]; then
-        status=met
-        awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }' && status=violated
-      fi
-      printf "$format" "$unit" "$params" "$cells" "$area" "$setup" "$hold" "$levels" "$seconds" "$status"
-    done
-    printf "$format" "${rule[@]}"
-  } | tee "$root/results.rst"
-  ! grep -Eq ' (violated|unfinished|failed|missing) *$' "$root/results.rst"
-  exit
+if [[ $1 == *.* ]]; then
+  mode=unit
+  unit=${1%%.*}
+  build=${1#*.}
+elif [[ $1 == parts ]]; then
+  mode=parts
+  unit=${2%%.*}
+  build=${2#*.}
+else
+  mode=$1
+  build=$2
 fi
-
-# ============================================================================
-# Run setup
-# ============================================================================
-
-IFS=. read -r unit build <<<"$1"
 IFS=- read -r lanes depth classes <<<"$build"
-out=$root/$unit-$build
-mkdir -p "$out" "$root/lib"
+root=${BUILD_DIR:-build}/syn
+dir=$root/$build
+mkdir -p "$dir" "$root/lib"
 
-# Slow-corner RVT libraries, unpacked once
-nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+# ============================================================================
+# Libraries
+# ============================================================================
+
+# Slow-corner RVT libraries, unpacked once, and the RAM macro
+platform=$FLOW_HOME/platforms/asap7
+nldm=$platform/lib/NLDM
+macro=fakeram7_64x256
 libs=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
   SIMPLE_RVT_SS_nldm_211120; do
@@ -59,34 +45,103 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
   fi
   libs+=("$root/lib/$lib.lib")
 done
+macro_lib=$nldm/$macro.lib
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
-# Units with interface ports are read through their flat wrapper, and a
-# port that the wrapper leaves open stops the run
-top=$unit
-extra=
-if [[ -f syn/wrap/${unit}_flat.sv ]]; then
-  top=${unit}_flat
-  extra=syn/wrap/${unit}_flat.sv
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+# The RTL RAM wrapper is swapped for its macro mapping. The units are the
+# children of jj_dll, listed largest first as instance and module name.
+elaborate() {
+  grep -q '^rtl/common/jj_sram_sp.sv$' rtl/jj_dll.f
+  sed 's#^rtl/common/jj_sram_sp.sv$#syn/jj_sram_sp_macro.sv#' rtl/jj_dll.f >"$dir/files.f"
+  cat >"$dir/elab.ys" <<YOSYS
+read_liberty -lib $macro_lib
+read_slang -D SYNTHESIS -f $dir/files.f --top jj_dll -G LANES=$lanes -G DEPTH=$depth \
+  -G CLASSES=$classes --best-effort-hierarchy -Werror=unconnected-port
+hierarchy -check -top jj_dll
+tee -q -o $dir/modules.txt ls
+write_rtlil $dir/design.il.tmp
+YOSYS
+  yosys -q -l "$dir/elab.log" -s "$dir/elab.ys" >/dev/null
+  awk '/^module / { name = substr($2, 2) } name { size[name]++ }
+    END { for (name in size) print size[name], name }' "$dir/design.il.tmp" |
+    awk '{ at = index($2, "$jj_dll.") } at { path = substr($2, at + 8); split(path, part, ".")
+      size[part[1]] += $1 } at && path == part[1] { module[path] = $2 }
+      END { for (unit in module) print size[unit], unit, module[unit] }' |
+    sort -rn | awk '{ print $2, $3 }' >"$dir/units"
+  [[ -s $dir/units ]]
+  mv "$dir/design.il.tmp" "$dir/design.il"
+}
+
+if [[ $mode == elab ]]; then
+  elaborate
+  exit
 fi
-params=
-names=
-for pair in LANES="$lanes" DEPTH="$depth" CLASSES="$classes"; do
-  if grep -Eq "^\s*parameter\s+int\s+unsigned\s+${pair%=*}\b" "$(find rtl -name "$unit.sv")"; then
-    params+=" -G $pair"
-    names+=${names:+,}$pair
+
+# One run per unit and one for the logic of jj_dll around them
+if [[ $mode == runs ]]; then
+  awk -v build="$build" '{ print $1 "." build } END { print "jj_dll." build }' "$dir/units"
+  exit
+fi
+
+# ============================================================================
+# Results table
+# ============================================================================
+
+# A run that did not finish, or that misses setup or hold, fails the target
+if [[ $mode == table ]]; then
+  format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-6s %-6s %s\n'
+  rule=(==================== ================ ======== ====== ========== ========= ========= ====== ====== ==========)
+  {
+    printf "$format" "${rule[@]}"
+    printf "$format" Unit Module Cells Macros 'Area um2' 'Setup ps' 'Hold ps' Depth 'Time s' Result
+    printf "$format" "${rule[@]}"
+    for run in $(awk '{ print $1 }' "$dir/units") jj_dll whole; do
+      if [[ -s $dir/$run/row ]]; then
+        read -r name status module cells macros area setup hold levels seconds <"$dir/$run/row"
+      else
+        read -r name status module cells macros area setup hold levels seconds <<<"$run missing - - - - - - - -"
+      fi
+      if [[ $status == done ]]; then
+        status=met
+        for slack in "$setup" "$hold"; do
+          [[ $slack == none || $slack =~ ^-?[0-9]+\.[0-9]$ ]] || status=failed
+          [[ $status == met && $slack == -* ]] && status=violated
+        done
+      fi
+      printf "$format" "$name" "$module" "$cells" "$macros" "$area" "$setup" "$hold" "$levels" \
+        "$seconds" "$status"
+    done
+    printf "$format" "${rule[@]}"
+  } | tee "$dir/results.rst"
+  ! grep -Eq ' (violated|unfinished|failed|missing) *$' "$dir/results.rst"
+  exit
+fi
+
+# ============================================================================
+# Synthesis of one unit
+# ============================================================================
+
+if [[ $mode == unit ]]; then
+  [[ -s $dir/design.il ]] || elaborate
+  out=$dir/$unit
+  mkdir -p "$out"
+  rm -f "$out/row" "$out/netlist.v"
+  if [[ $unit == jj_dll ]]; then
+    top=jj_dll
+    hide="blackbox $(awk '{ printf " %s", $2 }' "$dir/units")"
+  else
+    top=$(awk -v unit="$unit" '$1 == unit { print $2 }' "$dir/units")
+    hide=
   fi
-done
-
-# ============================================================================
-# Synthesis and timing
-# ============================================================================
-
-# The RAM wrapper stays a black box, so its arrays never become flops
-printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 4.0\n' >"$out/abc.constr"
-cat >"$out/synth.ys" <<EOF
-read_slang -D SYNTHESIS -f rtl/jj_dll.f $extra --top $top$params \
-  --blackboxed-module jj_sram_sp -Werror=unconnected-port
+  [[ -n $top ]]
+  printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 4.0\n' >"$out/abc.constr"
+  cat >"$out/synth.ys" <<YOSYS
+read_rtlil $dir/design.il
+$hide
 hierarchy -check -top $top
 synth -top $top -flatten
 check -assert
@@ -96,23 +151,90 @@ setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 select -assert-none t:\$*
-write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v.tmp
 write_verilog -blackboxes $out/blackboxes.v
-EOF
+YOSYS
+  netlists="$out/netlist.v"
+  [[ $unit == jj_dll ]] && netlists="$out/blackboxes.v $netlists"
+  commands="yosys -q -l $out/yosys.log -s $out/synth.ys >/dev/null && mv $out/netlist.v.tmp $out/netlist.v"
+fi
 
-# The STA netlist reader takes no parameters on a black box instance
-export STA_LIBS="${libs[*]}" STA_DIR=$out STA_TOP=$top
+# ============================================================================
+# Cells of a unit by part
+# ============================================================================
+
+# The unit is mapped with its own submodules kept, and their cells are
+# summed by module name. ABC then sees each part alone, so the sum comes out
+# a little above the flat count of the unit run.
+if [[ $mode == parts ]]; then
+  [[ -s $dir/design.il ]] || elaborate
+  out=$dir/$unit-parts
+  mkdir -p "$out"
+  top=$(awk -v unit="$unit" '$1 == unit { print $2 }' "$dir/units")
+  [[ -n $top ]]
+  printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 4.0\n' >"$out/abc.constr"
+  cat >"$out/synth.ys" <<YOSYS
+read_rtlil $dir/design.il
+hierarchy -check -top $top
+synth -top $top
+dfflibmap -liberty ${libs[0]} $dont_use
+abc -D 1875 -constr $out/abc.constr ${libs[*]/#/-liberty } $dont_use
+opt_clean -purge
+select -assert-none t:\$*
+tee -q -o $out/stat.json stat -json
+YOSYS
+  timeout "${SYNTH_LIMIT:-25m}" yosys -q -l "$out/yosys.log" -s "$out/synth.ys" >/dev/null
+  python3 - "$out/stat.json" "$top" <<'PYTHON' | tee "$out/parts.txt"
+import json, sys
+stats = {name.lstrip("\\"): stat for name, stat in json.load(open(sys.argv[1]))["modules"].items()}
+parts = {}
+for name, stat in stats.items():
+    local = sum(count for kind, count in stat["num_cells_by_type"].items()
+                if kind.lstrip("\\") not in stats)
+    part = name.split("$")[0] + (" (own logic)" if name == sys.argv[2] else "")
+    instances, cells = parts.get(part, (0, 0))
+    parts[part] = (instances + 1, cells + local)
+for part, (instances, cells) in sorted(parts.items(), key=lambda item: -item[1][1]):
+    print(f"{part:32} {instances:4} {cells:9}")
+print(f"{'total':37} {sum(cells for _, cells in parts.values()):9}")
+PYTHON
+  exit
+fi
+
+# ============================================================================
+# Timing of the whole block
+# ============================================================================
+
+# The unit netlists and the netlist around them, linked under jj_dll
+if [[ $mode == whole ]]; then
+  out=$dir/whole
+  mkdir -p "$out"
+  rm -f "$out/row"
+  unit=whole
+  top=jj_dll
+  netlists=
+  for run in $(awk '{ print $1 }' "$dir/units") jj_dll; do
+    netlists+=" $dir/$run/netlist.v"
+  done
+  commands="ls $netlists >/dev/null"
+fi
+
+# ============================================================================
+# Run and result row
+# ============================================================================
+
+export STA_LIBS="${libs[*]} $macro_lib" STA_NETLISTS="$netlists" STA_TOP=$top STA_MACRO=$macro
 start=$(date +%s)
 rc=0
-timeout "${SYNTH_LIMIT:-25m}" bash -c "
-  yosys -q -l $out/yosys.log -s $out/synth.ys >/dev/null &&
-  perl -0pi -e 's/jj_sram_sp #\(.*?\n  \) /jj_sram_sp /gs' $out/netlist.v &&
-  sta -no_init -exit syn/sta.tcl >$out/sta.log 2>&1" || rc=$?
+timeout "${SYNTH_LIMIT:-25m}" bash -c "$commands && sta -no_init -exit syn/sta.tcl >$out/sta.log 2>&1" || rc=$?
 status=done
 ((rc == 124)) && status=unfinished
 ((rc != 0 && rc != 124)) && status=failed
 
-# One row: unit, build, status, parameters, cells, area, setup, hold, depth, time
-result=$(awk '/^RESULT/ { print $2, $3, $4, $5, $6 }' "$out/sta.log" 2>/dev/null || true)
-[[ $status == done ]] || result="- - - - -"
-echo "$unit $build $status ${names:-none} $result $(($(date +%s) - start))" | tee "$out/row"
+# One row: run, status, module, cells, macros, area, setup, hold, depth, time
+result=$(awk '/^RESULT/ { print $2, $3, $4, $5, $6, $7 }' "$out/sta.log" 2>/dev/null || true)
+[[ $status == done && -z $result ]] && status=failed
+[[ $status == done ]] || result="- - - - - -"
+echo "$unit $status ${top%%\$*} $result $(($(date +%s) - start))" | tee "$out/row"
+exit
+}
