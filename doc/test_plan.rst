@@ -216,6 +216,6 @@ make regs       Built, checks that the generated register files are current
 make mutants    Built, with the table of faults drawn and every row pending
 make coverage   Not built yet
 make formal     Not built yet
-make synth      Built, unit by unit at the default build
+make synth      Built, each unit and the whole block, default and layout builds
 make pnr        Not built yet
 ==============  ==================================================================

@@ -32,8 +32,8 @@ proc register_name {pin} {
   }
 }
 
-# Named nets along a path, bit indices dropped. Nets that synthesis made
-# up (_123_) carry no RTL name and are left out.
+# Named nets along a path, bit indices dropped. Clocks and the nets that
+# synthesis made up (_123_) are left out.
 proc path_nets {pins} {
   set names {}
   foreach pin $pins {
@@ -47,7 +47,7 @@ proc path_nets {pins} {
       set name [get_full_name $net]
     }
     regsub {\[[0-9]+\]$} $name {} name
-    if {[regexp {(^|/)_[0-9]+_$} $name] || $name in {clk core_clk apb_clk}} {
+    if {[regexp {(^|/)(_[0-9]+_|clk|core_clk|apb_clk)$} $name]} {
       continue
     }
     if {[lindex $names end] ne $name} {
@@ -71,9 +71,10 @@ proc path_pins {path_end} {
 # Summary lines
 # ============================================================================
 
-# Worst setup paths with their depth in cells
+# Worst setup paths over every clock group, with their depth in cells
 set depths {}
-foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoint_path_count 1] {
+foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+                    -sort_by_slack] {
   set pins [path_pins $path_end]
   set levels 0
   foreach pin $pins {

@@ -164,8 +164,8 @@ fi
 # ============================================================================
 
 # The unit is mapped with its own submodules kept, and their cells are
-# summed by module name. ABC then sees each part alone, so the sum comes out
-# a little above the flat count of the unit run.
+# summed by module name. ABC then sees each part alone, so the sum differs
+# a little from the flat count of the unit run.
 if [[ $mode == parts ]]; then
   [[ -s $dir/design.il ]] || elaborate
   out=$dir/$unit-parts

@@ -44,7 +44,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang and Verible on the
 | `make long` | Longer top-level runs, not part of CI |
 | `make measure` | Latency and goodput targets at x16, not part of CI |
 | `make model` | Protocol models with rumur, not part of CI |
-| `make synth` | ASAP7 synthesis and timing of each unit, not part of CI (currently fails, see section 4) |
+| `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros, not part of CI (currently fails, see section 4) |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
@@ -70,8 +70,8 @@ The items below are open in this version. Each has its reason.
 | Low-power idle (IDLE_REQ, IDLE_ACK, sleep and wake) | Not built. The power manager does not gate engine enables or SRAM sleep, because each unit enables only for its own work. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested. |
 | Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
-| Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
-| Timing at 533 MHz | `make synth` fails: jj_tx_packer misses setup by 73.7 ps (first attempt -1,955 ps) and jj_reorder_buf by 11.7 ps on a port path. Every other unit meets. See `syn/README.rst`, sections 3 and 4. |
+| Layout (`make pnr`) | Not built. `make synth` gives the cells of every unit at the layout build 4-64-4. |
+| Timing at 533 MHz | `make synth` fails. The whole `jj_dll` misses setup by 98.8 ps on a path from jj_replay_buf through jj_flit_builder to the activity counters of jj_regs, jj_tx_packer misses setup by 62.1 ps, jj_reorder_buf misses its port budget by 56.4 ps, and the APB read data misses hold by 3.9 ps. See Juja-DLL Synthesis and Timing, section 6. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Mutant M18 | Waived: its change acts only in the first cycle after a clear, where it has no visible effect, and eqy cannot prove this from an arbitrary start state. |
 | Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
