@@ -3,7 +3,8 @@
 # synth.sh : ASAP7 synthesis and static timing of jj_dll and its units
 # ============================================================================
 # Usage: syn/synth.sh elab|runs|whole|table LANES-DEPTH-CLASSES,
-#        or syn/synth.sh UNIT.LANES-DEPTH-CLASSES
+#        syn/synth.sh UNIT.LANES-DEPTH-CLASSES,
+#        or syn/synth.sh parts UNIT.LANES-DEPTH-CLASSES
 set -euo pipefail
 export TMPDIR=/tmp
 
