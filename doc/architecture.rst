@@ -37,38 +37,42 @@ All datapath units run on the core clock and move at most one flit per cycle. Un
 
 The units and their modules are listed in the table below. Each unit has a bound checker module beside it that holds its concurrent assertions.
 
-=======================  =================  ========  ============================================
-Unit                     Modules            Folder    Function
-=======================  =================  ========  ============================================
-TX slot packer           jj_tx_packer       rtl/tx    Slot FIFO from 16-slot beats to 15-slot
-                                                      flits, descriptor parse, credit gate, flit
-                                                      close rule
-Credit manager           jj_credit_mgr      rtl/tx    Limit, consumed, held and returned counts
-                                                      per class, initial grant
-Flit builder             jj_flit_builder,   rtl/tx    New or replay select, three-stage CRC, RS
-                         jj_crc_pipe,                 encoder
+=======================  ====================  ========  ============================================
+Unit                     Modules               Folder    Function
+=======================  ====================  ========  ============================================
+TX slot packer           jj_tx_packer,         rtl/tx    Descriptor parse, banked slot FIFO from
+                         jj_tx_packer_parse,             16-slot beats to 15-slot flits, packet start
+                         jj_tx_slot_fifo,                queue, credit gate, flit close rule, flit
+                         jj_tx_slot_rotate,              assembly
+                         jj_tx_packer_gate
+Credit manager           jj_credit_mgr         rtl/tx    Limit, consumed, held and returned counts
+                                                         per class, initial grant
+Flit builder             jj_flit_builder,      rtl/tx    New or replay select, three-stage CRC, RS
+                         jj_crc_pipe,                    encoder
                          jj_rs_enc
-Message scheduler        jj_msg_sched       rtl/tx    ACK and MSG for every wire flit
-Replay and retry         jj_replay_buf,     rtl/tx    Sequence numbers, window, ACK and RETRY
-                         jj_retry_ctrl                processing, replay banks, selective queue,
-                                                      go-back walk
-Lane transmit            jj_lane_tx         rtl/tx    Flit FIFO, late stamp, null flits, striping,
-                                                      scramblers, training words
-Lane receive             jj_lane_rx,        rtl/rx    Bit alignment per lane, deskew,
-                         jj_lane_align,               descrambling, destriping
+Message scheduler        jj_msg_sched          rtl/tx    ACK and MSG for every wire flit
+Replay and retry         jj_replay_buf,        rtl/tx    Sequence numbers, window, ACK and RETRY
+                         jj_retry_ctrl                   processing, replay banks, selective queue,
+                                                         go-back walk
+Lane transmit            jj_lane_tx            rtl/tx    Flit FIFO, late stamp, null flits, striping,
+                                                         scramblers, training words
+Lane receive             jj_lane_rx,           rtl/rx    Bit alignment per lane, deskew,
+                         jj_lane_align,                  descrambling, destriping
                          jj_lane_deskew
-FEC decoder              jj_fec_dec         rtl/rx    Clean-null check, syndromes, single symbol
-                                                      correction per codeword
-RX checker               jj_rx_check        rtl/rx    CRC check, sequence check, hole tracker,
-                                                      retry requests, header dispatch
-Reorder buffer           jj_reorder_buf,    rtl/rx    Store by sequence, in-order release, ACK,
-                         jj_rx_unpack                 descriptor parse into RX stream beats
-Power and link manager   jj_power_mgr       rtl/ctrl  Link states, training, width and idle
-                                                      handshakes, retrain, lane and SRAM enables
-Registers and counters   jj_regs,           rtl/ctrl  APB slave and clock crossing, registers,
-                         jj_apb_cdc                   counters, interrupts
-Top level                jj_dll             rtl/top   Flat ports, unit wiring, reset synchronizers
-=======================  =================  ========  ============================================
+FEC decoder              jj_fec_dec            rtl/rx    Clean-null check, syndromes, single symbol
+                                                         correction per codeword
+RX checker               jj_rx_check           rtl/rx    CRC check, sequence check, hole tracker,
+                                                         retry requests, header dispatch
+Reorder buffer           jj_reorder_buf,       rtl/rx    Store by sequence, in-order release, ACK,
+                         jj_rx_unpack                    descriptor parse into RX stream beats
+Power and link manager   jj_power_mgr,         rtl/ctrl  Link states, training, width and idle
+                         jj_ctl_arb,                     handshakes, retrain, lane enables and
+                         jj_width_ctl,                   datapath sleep
+                         jj_idle_ctl
+Registers and counters   jj_regs,              rtl/ctrl  APB slave and clock crossing, registers,
+                         jj_apb_cdc                      counters, interrupts
+Top level                jj_dll                rtl/top   Flat ports, unit wiring, reset synchronizers
+=======================  ====================  ========  ============================================
 
 The shared definitions are the package ``jj_pkg`` (flit geometry, header and message fields, descriptor, training word, scrambler, CRC, GF(2^8) and late-stamp functions) and the generated packages ``jj_tables_pkg`` (CRC and RS constant tables) and ``jj_regs_pkg`` (register addresses and fields). The register package and the software header are generated from one register table, and ``make regs`` fails when either is out of date. The wrappers ``jj_sram_sp``, ``jj_clock_gate``, ``jj_sync`` and ``jj_reset_sync`` hide the RAM macros, clock gates and synchronizers.
 
@@ -84,8 +88,8 @@ The transmit stages are listed in the table below, with the cycles that each add
 Unit             Stage                                              Cycles
 ===============  =================================================  ======
 Packer           Stream input register                              1
-Packer           Slot FIFO write                                    1
-Packer           Flit window register                               1
+Packer           Descriptor parse, slot FIFO write                  1
+Packer           Commit register, start queue write                 1
 Packer           Credit gate, close rule, payload output register   1
 Flit builder     New or replay select, sequence number, replay      1
                  write
@@ -96,6 +100,8 @@ Lane transmit    Late stamp, striping, scrambling, PHY register     1
 Lane transmit    Wait for the strobe, at most                       1
 Total                                                               11
 ===============  =================================================  ======
+
+The packer's slot FIFO holds 64 slots in 16 banks of 4 rows, and slot n of the stream is placed in bank n mod 16. A rotator turns each beat so that its first kept slot meets the bank of the tail, and a second rotator turns the 16 banks at the head into flit slot order. A beat is written to the FIFO in the cycle of its framing check, and the slots count only from the commit register one cycle later, so the check never gates the FIFO write. A faulty beat is never committed, and the packer accepts nothing more until the next link-down or core reset. The parser also queues the FIFO position, class and credits of every packet start at the commit. The credit gate therefore reads the first four starts from the front of that queue and never searches the slot FIFO, and the slot data is read only for the payload output register. The gate compares the starts against a registered budget per class (avail of the cycle before, less the consume of that cycle and of the current one), so a credit return is used one cycle after it shows on tx_credits.
 
 The flit builder takes a flit in cycle T and presents it to lane transmit in cycle T+5, and its pipeline never stalls. It issues flits against a count of free entries in the 8-flit lane FIFO, spending one when it takes a flit and regaining one when lane transmit pops, so a taken flit never waits inside the CRC pipeline. A replay offer always wins the take over a new payload.
 
@@ -142,6 +148,76 @@ Replay read issued to the flit offered to the builder    1
 
 The message scheduler recomputes the MSG every cycle from the state of the cycle before, so the MSG never depends on the take by lane transmit. The hole timer starts when the RX checker loads a request into its request register, which holds one request until the scheduler stamps it.
 
+3.4 Lane receive
+----------------
+
+Each lane has a bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word that carries the lane number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training. The search and the data path each use one 128-bit funnel shifter, built with the largest step first so that every stage is only as wide as the later stages need.
+
+The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a shift register of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles. After it the RX latency includes only the skew of the remaining lanes.
+
+The descrambler, framing and destriping follow. The framing counts words per flit at the width in force, and the width is taken from rx_width at every training word on lane 0 and from rx_width_next at the switch flit.
+
+A trusted header reaches the peer interface a fixed 6 cycles (``PEER_LATENCY``) after its flit leaves lane receive, 2 in the FEC decoder, 3 in the CRC engine and 1 at the sequence check. Lane receive registers every trusted WIDTH_SWITCH header once more, subtracts the flit ends framed in the 7 cycles since the flit that carried it and loads the number of flit ends still to come before the switch flit. It acts only while rx_switch_arm is high, and a header that arrives too late to place the switch leaves the count alone. At x16 with a PHY word in every cycle, a header with countdown 9 or above still places the switch, so 23 of the 31 countdown headers are usable. The table below lists the switch outputs towards the power manager.
+
+===================  =============================================================
+Signal               Cycle
+===================  =============================================================
+rx_switch            The cycle in which the last flit at the old width is presented
+                     on the flit output (valid or dropped). The framing takes the
+                     first word of the switch flit at rx_width_next from this cycle
+                     on. It is pulsed once per change.
+rx_switch_seq_valid  One cycle, with rx_switch_seq set to the SEQ of the first
+                     trusted header on the peer interface from 6 cycles after the
+                     switch flit leaves lane receive. That header belongs to the
+                     switch flit or, if that flit failed, to the first trusted flit
+                     after it.
+===================  =============================================================
+
+The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en, so a disabled lane holds all of them still.
+
+===========  =========================================  ==========================================
+Clock        Enable register                            Registers
+===========  =========================================  ==========================================
+Lane         phy_rx_lane_up one cycle late, set during  PHY input window, deskew output register,
+             reset so the gated registers take their    descrambler
+             reset
+Rotation     phy_rx_valid and phy_rx_lane_up one cycle  Rotated word
+             late
+Line         The rotation enable one cycle late         Deskew shift register
+===========  =========================================  ==========================================
+
+Because the rotation and line clocks run only for a valid word, those registers need no load enable.
+
+3.5 Transmit width switch
+-------------------------
+
+The power manager grants a width change by raising tx_switch_arm with the new width on tx_width_next. Lane transmit and the message scheduler then place the countdown and the switch flit without losing a flit slot, and the power manager completes the change when lane transmit reports the switch flit. The signals are listed in the table below.
+
+==================  ================  ==============================================
+Signal              Driver            Meaning
+==================  ================  ==============================================
+tx_switch_arm       Power manager     Level from the grant until tx_switch. A fall
+                                      before the switch flit abandons the change.
+tx_width_next       Power manager     Granted width
+stamp.aligned       Lane transmit     The flit taken in this cycle starts at a word
+                                      slot whose wire-word count is a multiple of 8
+stamp.switch_flit   Scheduler         The flit stamped at the next take is the
+                                      switch flit
+tx_switch           Lane transmit     High for one cycle, the cycle after the take
+                                      of the switch flit
+tx_switch_seq       Lane transmit     SEQ field of the switch flit, data or null,
+                                      valid with tx_switch and held until the next
+                                      switch
+==================  ================  ==============================================
+
+Flits start at a sequence boundary and follow each other without a gap, so a flit of L word slots always starts at a wire-word count that is a multiple of L, and every 32nd flit after an aligned one is aligned again. The scheduler takes tx_switch_arm directly and starts the countdown after the first aligned take while it is high, so the header with count 31 goes on the next flit and the switch flit is the 32nd flit after the aligned one. The wait for an aligned take is at most 7 flits at x16, 3 at x8, 1 at x4 and none at x2. Each take in the countdown consumes one count, and one header may carry a RETRY in its place. After the take of count 1 the scheduler holds stamp.switch_flit until the next take, and it starts no second countdown until the arm has fallen.
+
+Lane transmit stripes the flit taken with stamp.switch_flit at tx_width_next and keeps that width in its own register until the flits stop. At the same boundary it ends the training of the lanes below the new width, so their scramblers send the switch flit from the seed. The leaving lanes send their scrambler masks until the power manager disables them. The power manager must show the new width on tx_width before the next sequence boundary, 8 word slots after the start of the switch flit, and lane transmit asserts this there.
+
+A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits.
+
+The switch takes no flit slot, so under full load the TX stream stalls no longer than it does in steady state at the narrower width. At x2 a flit leaves every 8 word slots, and the lane FIFO and the builder credits pass that rate back to the packer. The packer accepts a 16-slot beat whenever its slot FIFO has room, and each flit frees 15 slots, so the longest run without an accepted beat is two flit times at x2, about 17 cycles at 15 strobes in 16. A narrowing first fills the 8 lane FIFO entries while the stream keeps running. A change back to x16 drains the FIFO at one flit per word slot through the unchanged fall-through path, so the TX latency returns to its x16 figure.
+
 4 Memories
 ==========
 
@@ -149,7 +225,9 @@ Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj
 
 The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
-The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of four payloads, when the queue has room for them and neither half's skid is full. An arrival writes its half directly. When that half is being read or the target bank was asleep, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). A bank sleeps when it holds no flit and is not the target of the arriving write, so in normal running the reorder banks sleep entirely.
+The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of four payloads, when the queue has room for them and neither half's skid is full. An arrival writes its half directly. When that half is being read or the target bank was asleep in the cycle before, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue. The checker announces that flit on ``rob.next_valid`` and ``rob.next_seq``, so in normal running the reorder banks sleep entirely.
+
+The power manager's ``datapath_sleep`` puts every replay and reorder bank to sleep from the next cycle, and the banks drop their contents. This is safe because SLEEP is entered only with an empty replay buffer and nothing unreleased at the receiver, and the bound checkers assert that no bank holding a live entry, a skid entry or the offered replay is asleep. New flits wait while ``datapath_sleep`` is high. After it falls, each bank wakes as before and is accessed only after a full cycle awake.
 
 The banks and macros are listed in the table below.
 
@@ -167,7 +245,8 @@ The other buffers are flip-flops, as listed in the table below.
 ===============  =============================================================
 Unit             Storage
 ===============  =============================================================
-Packer           Slot FIFO of 64 slots and one payload output register
+Packer           Slot FIFO of 64 slots, start queue of 16 entries and one payload
+                 output register
 Lane transmit    Lane FIFO of 8 flits
 Retry control    Selective queue of 8 sequence numbers
 Lane receive     Deskew delay lines of 8 words per lane
@@ -183,11 +262,62 @@ The block has two clock domains. The core clock (533.33 MHz) runs every datapath
 
 Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
-The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
 
-Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
+The power and link manager is split into the parts listed in the table below. The link state machine, training, retrain triggers and lane enables stay in ``jj_power_mgr``, which instantiates the other three.
 
-6 Integration
+============  ================================================================
+Module        Function
+============  ================================================================
+jj_ctl_arb    CONTROL request register in front of the message scheduler, with
+              an age matrix over eight request sources so that requests are
+              stamped one at a time in the order they arose
+jj_width_ctl  Load windows and target width, WIDTH_REQ and WIDTH_GRANT, the
+              returning lanes of both directions, the switch arms towards lane
+              transmit and lane receive, and the recorded switch sequence
+              numbers
+jj_idle_ctl   Quiet timer, IDLE_REQ, IDLE_ACK and IDLE_NAK, the drain before
+              an idle message, the closing flits, the sleep condition and the
+              wake events
+============  ================================================================
+
+An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 8-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
+
+Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it, and its own clock gate (section 6). Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. The power manager stops the datapath clock and puts every SRAM bank to sleep with ``datapath_sleep``. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
+
+6 Clock gating
+==============
+
+Every clock gate is a ``jj_clock_gate`` instance, a latch and an AND gate that layout replaces with the integrated clock gate cell of the PDK. Every gate enable comes from a register, so the gate sees a clean level from early in the cycle. The datapath gate sits at the root of the core clock tree, and the engine gates sit below it inside their units. Scan enables (``test_en``) are tied low in this version.
+
+The gates, the register groups that they feed and their enables are listed in the table below.
+
+=============================  ===================================  ===================================
+Gate                           Register group                       Enable
+=============================  ===================================  ===================================
+``jj_dll.u_datapath_gate``     Flit builder, replay buffer and its  ``datapath_open_q``, which is
+                               banks, FEC decoder, RX checker,      ``!datapath_sleep`` of the cycle
+                               reorder buffer and its banks         before, or the core reset
+TX CRC stages 0, 1 and 2       Segment, group and CRC registers     Select valid, CRC valid of stage 0,
+(``u_crc_pipe.g_stage_gate``)  with the span and replay mark        CRC valid of stage 1
+TX RS (``u_rs_enc.u_gate``)    Span and parity registers            CRC valid of stage 2
+FEC syndrome                   Flit and syndrome registers          ``rx.valid`` from lane receive
+(``u_syndrome_gate``)
+FEC correct                    Corrected flit register              ``syn_engine_q``, the syndrome
+(``u_correct_gate``)                                                enable of the cycle before
+RX CRC stages 0, 1 and 2       Segment, group and CRC registers     ``dec.crc_take``, CRC valid of
+(``u_crc_pipe.g_stage_gate``)  with the span and received CRC       stage 0, CRC valid of stage 1
+=============================  ===================================  ===================================
+
+Each engine gate opens exactly in the cycles in which its stage enable is asserted, plus the cycles of a reset, and the stage registers carry no load enable of their own. The FEC syndrome gate is the one exception. It opens for every arriving flit, because the clean-null check needs the whole flit and is known only in the cycle of the load, and a load enable inside the gate keeps a clean null out of the stage. The FEC decoder registers ``dec.crc_take`` (neither clean null nor uncorrectable) for the RX CRC engine, so its first gate is exact.
+
+The packer, credit manager, message scheduler, lane transmit, lane receive, RX unpacker, power manager and registers stay on the core clock. The packer must accept a beat and the credit manager must see credit releases in SLEEP, because both wake the link, and the RX unpacker can still hold beats for a stalled RX stream. Lane transmit and lane receive run the training at the wake.
+
+The datapath clock stops one cycle after ``datapath_sleep`` rises, so every unit on it takes the sleep of its banks at its last edge, and it restarts one cycle after ``datapath_sleep`` falls. Its units keep their state while stopped. Their outputs to units on the core clock must be idle at that edge, so ``datapath_sleep`` must rise only when no flit is in the transmit or receive pipeline. The gate also opens while the core reset is asserted, because every flop resets synchronously and needs a clock edge.
+
+Lane transmit runs the scrambler and the output word of each lane from a gated clock through ``jj_clock_gate``. The gate enable is a register that holds the lane's phy_tx_lane_en of the cycle before, so a lane clock runs from the second cycle of an enable to the first cycle after a disable. That last edge clears the output word, so a lane enabled again sends zero in its first one or two word slots and never repeats an old training word. A lane starts training only at a sequence boundary at which its clock runs, and its scrambler state is undefined from a disable until the RESEED word of its next training.
+
+7 Integration
 =============
 
 The top level ``jj_dll`` takes the parameters LANES (4, 8 or 16), DEPTH (64, 128 or 256) and CLASSES (1 to 4). The file lists in ``rtl/`` give the sources of a build, with the packages first. Both ends of a link must use the same LANES and CLASSES.

@@ -19,6 +19,10 @@ rtl/common/jj_clock_gate.sv
 rtl/common/jj_sync.sv
 rtl/common/jj_reset_sync.sv
 rtl/common/jj_crc_pipe.sv
+rtl/tx/jj_tx_slot_rotate.sv
+rtl/tx/jj_tx_slot_fifo.sv
+rtl/tx/jj_tx_packer_parse.sv
+rtl/tx/jj_tx_packer_gate.sv
 rtl/tx/jj_tx_packer.sv
 rtl/tx/jj_credit_mgr.sv
 rtl/tx/jj_rs_enc.sv
@@ -34,6 +38,9 @@ rtl/rx/jj_fec_dec.sv
 rtl/rx/jj_rx_check.sv
 rtl/rx/jj_reorder_buf.sv
 rtl/rx/jj_rx_unpack.sv
+rtl/ctrl/jj_ctl_arb.sv
+rtl/ctrl/jj_width_ctl.sv
+rtl/ctrl/jj_idle_ctl.sv
 rtl/ctrl/jj_power_mgr.sv
 rtl/ctrl/jj_apb_cdc.sv
 rtl/ctrl/jj_regs.sv

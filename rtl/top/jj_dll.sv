@@ -75,6 +75,10 @@ module jj_dll
   logic rst;
   logic apb_rst;
   logic core_rst_apb;
+  logic datapath_sleep;
+  logic datapath_open_q;
+  logic datapath_open;
+  logic datapath_clk;
 
   assign clk = core_clk;
 
@@ -82,6 +86,26 @@ module jj_dll
       .clk        (core_clk),
       .rst_n_async(core_rst_n),
       .rst        (rst)
+  );
+
+  // The datapath clock stops one cycle after datapath_sleep rises, so the
+  // units on it take the sleep of their banks at their last edge. The gate
+  // also opens during reset, because every flop resets synchronously.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      datapath_open_q <= 1'b1;
+    end else begin
+      datapath_open_q <= !datapath_sleep;
+    end
+  end
+
+  assign datapath_open = datapath_open_q || rst;
+
+  jj_clock_gate u_datapath_gate (
+      .clk      (core_clk),
+      .en       (datapath_open),
+      .test_en  (1'b0),
+      .clk_gated(datapath_clk)
   );
 
   jj_reset_sync u_apb_reset (
@@ -132,6 +156,13 @@ module jj_dll
   logic                                               link_down_event;
   logic                                               train_timeout_event;
   logic                                               retrain_event;
+  logic                                               width_busy;
+  seq_t                                               tx_switch_seq;
+  seq_t                                               rx_switch_seq;
+  logic                                               width_change_event;
+  logic                                               width_fail_event;
+  logic                                               idle_enter_event;
+  logic                                               idle_exit_event;
 
   logic                                               link_en;
   logic                                               auto_width;
@@ -155,6 +186,8 @@ module jj_dll
 
   logic                                               tx_desc_error;
   logic                                               tx_frame_error;
+  logic                                               packer_busy;
+  logic                                               tx_hold_new;
   logic        [                2:0]                  tx_crc_stage_en;
   logic                                               tx_rs_en;
   logic        [   REPLAY_BANKS-1:0]                  replay_bank_en;
@@ -186,11 +219,12 @@ module jj_dll
       .credit     (credit.gate),
       .payload    (tx_payload.src),
       .desc_error (tx_desc_error),
-      .frame_error(tx_frame_error)
+      .frame_error(tx_frame_error),
+      .slots_held (packer_busy)
   );
 
   jj_flit_builder u_flit_builder (
-      .clk         (clk),
+      .clk         (datapath_clk),
       .rst         (rst),
       .link_down   (link_down),
       .payload     (tx_payload.dst),
@@ -203,11 +237,13 @@ module jj_dll
   jj_replay_buf #(
       .DEPTH(DEPTH)
   ) u_replay_buf (
-      .clk           (clk),
+      .clk           (datapath_clk),
       .rst           (rst),
       .link_down     (link_down),
       .retrain       (retrain_done),
       .peer_depth    (peer_depth),
+      .hold_new      (tx_hold_new),
+      .sleep_all     (datapath_sleep),
       .peer          (peer.dst),
       .replay        (replay.buffer),
       .bank_en       (replay_bank_en),
@@ -222,7 +258,9 @@ module jj_dll
   );
 
   // The scheduler is reset while the lanes carry no flits, which also ends
-  // any CONTROL request that lost its meaning when training started.
+  // any CONTROL request that lost its meaning when training started. It
+  // takes the switch arm straight from the lane control, so a withdrawn arm
+  // ends a countdown in the same cycle as in lane transmit.
   logic sched_rst;
 
   assign sched_rst = rst || sched_hold;
@@ -233,6 +271,7 @@ module jj_dll
       .clk         (clk),
       .rst         (sched_rst),
       .credit_burst(credit_burst),
+      .switch_arm  (lane_ctl.tx_switch_arm),
       .stamp       (stamp.sched),
       .rx_local    (rx_local.sched),
       .credit      (credit_ret.sched),
@@ -242,17 +281,18 @@ module jj_dll
   jj_lane_tx #(
       .LANES(LANES)
   ) u_lane_tx (
-      .clk          (clk),
-      .rst          (rst),
-      .link_down    (link_down),
-      .enc          (enc.dst),
-      .stamp        (stamp.lane),
-      .ctl          (lane_ctl.tx),
-      .phy_tx_data  (phy_tx_data),
-      .phy_tx_strobe(phy_tx_strobe),
-      .flit_sent    (flit_sent),
-      .replay_sent  (replay_sent),
-      .null_sent    (null_sent)
+      .clk           (clk),
+      .rst           (rst),
+      .link_down     (link_down),
+      .enc           (enc.dst),
+      .stamp         (stamp.lane),
+      .ctl           (lane_ctl.tx),
+      .phy_tx_data   (phy_tx_data),
+      .phy_tx_strobe (phy_tx_strobe),
+      .phy_tx_lane_en(phy_tx_lane_en),
+      .flit_sent     (flit_sent),
+      .replay_sent   (replay_sent),
+      .null_sent     (null_sent)
   );
 
   // ==========================================================================
@@ -312,6 +352,7 @@ module jj_dll
   logic [ROB_BANKS-1:0] rob_bank_en;
   logic [ROB_BANKS-1:0] rob_bank_sleep;
   logic                 rx_desc_error;
+  logic                 rx_busy;
 
   assign rx_lane_up = phy_rx_lane_up & phy_rx_lane_en;
 
@@ -325,13 +366,14 @@ module jj_dll
       .phy_rx_lane_up(rx_lane_up),
       .rx            (rx_flit.src),
       .ctl           (lane_ctl.rx),
+      .peer          (peer.dst),
       .ts_lanes      (rx_ts_lanes),
       .lane_fault    (rx_lane_fault),
       .flit_drop     (rx_flit_drop)
   );
 
   jj_fec_dec u_fec_dec (
-      .clk                (clk),
+      .clk                (datapath_clk),
       .rst                (rst),
       .rx                 (rx_flit.dst),
       .dec                (dec.src),
@@ -343,7 +385,7 @@ module jj_dll
   jj_rx_check #(
       .DEPTH(DEPTH)
   ) u_rx_check (
-      .clk            (clk),
+      .clk            (datapath_clk),
       .rst            (rst),
       .link_down      (link_down),
       .hole_timeout   (retry_timeout),
@@ -357,15 +399,17 @@ module jj_dll
       .duplicate      (duplicate),
       .go_back        (rx_go_back),
       .window_error   (window_error),
-      .high_seq       (rx_high)
+      .high_seq       (rx_high),
+      .busy           (rx_busy)
   );
 
   jj_reorder_buf #(
       .DEPTH(DEPTH)
   ) u_reorder_buf (
-      .clk       (clk),
+      .clk       (datapath_clk),
       .rst       (rst),
       .link_down (link_down),
+      .sleep_all (datapath_sleep),
       .store     (rob.rob),
       .status    (rx_local.rob),
       .stream    (rx_payload.src),
@@ -402,39 +446,63 @@ module jj_dll
       .clk                (clk),
       .rst                (rst),
       .link_en            (link_en),
+      .auto_width         (auto_width),
+      .idle_en            (idle_en),
       .sw_width           (sw_width),
       .retrain_req        (retrain_req),
       .retry_timeout      (retry_timeout),
       .train_timeout      (train_timeout),
       .health_timeout     (health_timeout),
+      .idle_time          (idle_time),
       .crc_window         (crc_window),
       .crc_threshold      (crc_threshold),
+      .width_up           (width_up),
+      .width_down         (width_down),
       .phy_tx_strobe      (phy_tx_strobe),
       .phy_rx_lane_up     (phy_rx_lane_up),
       .phy_tx_lane_en     (phy_tx_lane_en),
       .phy_rx_lane_en     (phy_rx_lane_en),
       .phy_wake_req       (phy_wake_req),
+      .phy_wake_det       (phy_wake_det),
       .lane               (lane_ctl.pm),
       .rx_ts_lanes        (rx_ts_lanes),
       .rx_flit            (rx_flit.valid),
+      .flit_sent          (flit_sent),
+      .wire_flit          (flit_sent || null_sent),
       .peer               (peer.dst),
       .ctl                (ctl_msg.pm),
       .peer_heard         (peer_heard),
       .crc_fail           (crc_fail),
       .rx_framing         (rx_desc_error),
+      .replay_empty       (replay_empty),
+      .rx_busy            (rx_busy),
+      .packer_busy        (packer_busy),
+      .tx_tvalid          (tx_tvalid),
+      .tx_wake            (tx_wake),
+      .return_pending     (return_pending),
+      .rx_ack             (rx_local.ack),
       .link_down          (link_down),
       .link_active        (link_active),
       .retrain_done       (retrain_done),
       .sched_hold         (sched_hold),
       .credit_burst       (credit_burst),
       .peer_depth         (peer_depth),
+      .hold_new           (tx_hold_new),
+      .datapath_sleep     (datapath_sleep),
       .link_state         (link_state),
       .tx_width_status    (tx_width_status),
       .rx_width_status    (rx_width_status),
+      .width_busy         (width_busy),
+      .tx_switch_seq      (tx_switch_seq),
+      .rx_switch_seq      (rx_switch_seq),
       .link_up_event      (link_up_event),
       .link_down_event    (link_down_event),
       .train_timeout_event(train_timeout_event),
-      .retrain_event      (retrain_event)
+      .retrain_event      (retrain_event),
+      .width_change_event (width_change_event),
+      .width_fail_event   (width_fail_event),
+      .idle_enter_event   (idle_enter_event),
+      .idle_exit_event    (idle_exit_event)
   );
 
   // ==========================================================================
@@ -488,14 +556,16 @@ module jj_dll
   end
 
   assign int_event = {
-    2'b00,
+    idle_exit_event,
+    idle_enter_event,
     go_back_event,
     crc_fail,
     uncorrectable_event,
     return_error || release_error || overrun_error || replay_protocol || window_error,
     rx_desc_error && !rx_framing_q,
     tx_fatal && !tx_fatal_q,
-    2'b00,
+    width_fail_event,
+    width_change_event,
     retrain_event,
     train_timeout_event,
     link_down_event,
@@ -554,9 +624,9 @@ module jj_dll
       .rx_width      (rx_width_status),
       .peer_depth    (peer_depth),
       .tx_fatal      (tx_fatal),
-      .width_busy    (1'b0),
-      .tx_switch_seq ('0),
-      .rx_switch_seq ('0),
+      .width_busy    (width_busy),
+      .tx_switch_seq (tx_switch_seq),
+      .rx_switch_seq (rx_switch_seq),
       .tx_next       (tx_next),
       .tx_oldest     (tx_oldest),
       .rx_ack        (rx_local.ack),
@@ -571,28 +641,18 @@ module jj_dll
   );
 
   // ==========================================================================
-  // Inputs and status kept for idle, width changes and lane repair
+  // Status kept for lane repair and the datapath sleep
   // ==========================================================================
 
   logic unused_later;
   assign unused_later = ^{
-    tx_wake,
-    phy_wake_det,
-    auto_width,
-    idle_en,
-    idle_time,
-    width_up,
-    width_down,
     window_full,
-    replay_empty,
-    return_pending,
     replay_event,
     rx_go_back,
     rx_lane_fault,
     rx_flit_drop,
     replay_bank_sleep,
-    rob_bank_sleep,
-    peer.hdr.seq
+    rob_bank_sleep
   };
 
 endmodule

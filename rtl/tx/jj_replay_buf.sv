@@ -16,6 +16,8 @@ module jj_replay_buf
     input logic        link_down,
     input logic        retrain,
     input depth_code_e peer_depth,
+    input logic        hold_new,
+    input logic        sleep_all,
 
     // Peer headers and flit builder
     jj_peer_if.dst      peer,
@@ -39,8 +41,9 @@ module jj_replay_buf
 
   logic     [    BANKS-1:0]               bank_we;
   logic     [    BANKS-1:0][ROW_BITS-1:0] bank_addr;
-  payload_t                               bank_rdata[BANKS];
+  payload_t                               bank_rdata  [BANKS];
   logic     [BANK_BITS-1:0]               rep_bank;
+  logic                                   ctrl_new_ok;
 
   // ==========================================================================
   // Control
@@ -54,10 +57,11 @@ module jj_replay_buf
       .link_down     (link_down),
       .retrain       (retrain),
       .peer_depth    (peer_depth),
+      .sleep_all     (sleep_all),
       .peer_valid    (peer.valid),
       .peer_ack      (peer.hdr.ack),
       .peer_msg      (peer.hdr.msg),
-      .new_ok        (replay.new_ok),
+      .new_ok        (ctrl_new_ok),
       .new_seq       (replay.new_seq),
       .new_take      (replay.new_take),
       .rep_valid     (replay.rep_valid),
@@ -75,6 +79,9 @@ module jj_replay_buf
       .go_back_event (go_back_event),
       .protocol_event(protocol_event)
   );
+
+  // New flits wait while the power manager holds them for idle
+  assign replay.new_ok = ctrl_new_ok && !hold_new;
 
   // ==========================================================================
   // Banks

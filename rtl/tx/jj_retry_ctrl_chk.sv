@@ -36,6 +36,7 @@ module jj_retry_ctrl_chk
     input logic [    BANKS-1:0] bank_en,
     input logic [    BANKS-1:0] bank_sleep,
     input logic [    BANKS-1:0] bank_ready,
+    input logic                 sleep_all,
 
     input logic                  walk_active,
     input seq_t                  walk_seq,
@@ -137,6 +138,27 @@ module jj_retry_ctrl_chk
   access_not_asleep :
   assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
 
+  // Banks of live entries and of the offered replay
+  logic [BANKS-1:0] holding;
+
+  always_comb begin
+    holding = '0;
+    for (int offset = 0; offset < DEPTH; offset++) begin
+      if (seq_t'(offset) < in_flight) begin
+        holding[BANK_BITS'((oldest_seq+seq_t'(offset))>>$clog2(BANK_ROWS))] = 1'b1;
+      end
+    end
+    if (rep_valid) begin
+      holding[BANK_BITS'(rep_seq>>$clog2(BANK_ROWS))] = 1'b1;
+    end
+  end
+
+  no_sleep_with_entry :
+  assert property (disable iff (rst) (bank_sleep & holding) == '0);
+
+  asleep_after_sleep_all :
+  assert property (disable iff (rst) sleep_all |=> bank_sleep == '1 && !new_ok);
+
   // ==========================================================================
   // Selective queue
   // ==========================================================================
@@ -185,6 +207,7 @@ bind jj_retry_ctrl jj_retry_ctrl_chk #(
     .bank_en     (bank_en),
     .bank_sleep  (bank_sleep),
     .bank_ready  (bank_ready),
+    .sleep_all   (sleep_all),
     .walk_active (walk_active),
     .walk_seq    (walk_seq),
     .walk_end    (walk_end),

@@ -14,6 +14,7 @@ module jj_rx_check_tb
     input logic clk,
     input logic rst,
     input logic link_down,
+    input logic sleep_all,
 
     input logic [TIMER_BITS-1:0] hole_timeout,
     input logic [TIMER_BITS-1:0] go_back_timeout,
@@ -48,6 +49,7 @@ module jj_rx_check_tb
     output logic             go_back,
     output logic             window_error,
     output seq_t             high_seq,
+    output logic             busy,
     output logic             overflow,
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep
@@ -64,6 +66,7 @@ module jj_rx_check_tb
   assign dec.null_flit      = dec_null_flit;
   assign dec.corrected      = dec_corrected;
   assign dec.uncorrectable  = dec_uncorrectable;
+  assign dec.crc_take       = dec_valid && !dec_null_flit && !dec_uncorrectable;
 
   assign peer_valid         = peer.valid;
   assign peer_hdr           = peer.hdr;
@@ -98,7 +101,8 @@ module jj_rx_check_tb
       .duplicate      (duplicate),
       .go_back        (go_back),
       .window_error   (window_error),
-      .high_seq       (high_seq)
+      .high_seq       (high_seq),
+      .busy           (busy)
   );
 
   jj_reorder_buf #(
@@ -107,6 +111,7 @@ module jj_rx_check_tb
       .clk       (clk),
       .rst       (rst),
       .link_down (link_down),
+      .sleep_all (sleep_all),
       .store     (rob),
       .status    (local_if),
       .stream    (release_if),
