@@ -228,8 +228,8 @@ module jj_dll
 
   // The scheduler is reset while the lanes carry no flits, which also ends
   // any CONTROL request that lost its meaning when training started. It
-  // takes the switch arm straight from the lane control, so a withdrawn arm
-  // ends a countdown in the same cycle as in lane transmit.
+  // takes the switch arm from the lane control directly, because a falling
+  // arm ends the countdown in the same cycle.
   logic sched_rst;
 
   assign sched_rst = rst || sched_hold;

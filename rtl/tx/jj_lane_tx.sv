@@ -80,13 +80,11 @@ module jj_lane_tx
   logic                     reseed;
   logic                     slot;
 
-  assign boundary  = wcount[PHASE_BITS-1:0] == '0 && index == '0;
-  assign flits     = boundary ? ctl.tx_flits : flits_q;
-  assign switching = boundary && flits && stamp.switch_flit && ctl.tx_switch_arm;
-  assign returning = switching ? lane_mask(ctl.tx_width_next) : '0;
-  assign train     = lane_live & (boundary ? ctl.tx_train[LANES-1:0] & ~returning : train_q);
-  assign reseed    = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
-  assign slot      = !rst && phy_tx_strobe && flits && index == '0;
+  assign boundary = wcount[PHASE_BITS-1:0] == '0 && index == '0;
+  assign train    = lane_live & (boundary ? ctl.tx_train[LANES-1:0] & ~returning : train_q);
+  assign flits    = boundary ? ctl.tx_flits : flits_q;
+  assign reseed   = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
+  assign slot     = !rst && phy_tx_strobe && flits && index == '0;
 
   always_comb begin
     if (switching) begin
@@ -97,6 +95,10 @@ module jj_lane_tx
       width = width_q;
     end
   end
+
+  // Switch flit starting at this boundary
+  assign switching = boundary && flits && stamp.switch_flit && ctl.tx_switch_arm;
+  assign returning = switching ? lane_mask(ctl.tx_width_next) : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -265,6 +267,7 @@ module jj_lane_tx
   logic [LANES-1:0] clock_on;
   logic [LANES-1:0] lane_clk;
 
+  // Every lane clock runs in reset, so the lane registers take their reset
   always_ff @(posedge clk) begin
     if (rst) begin
       clock_on <= '1;
