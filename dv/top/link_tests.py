@@ -15,6 +15,7 @@ from jj_regmap import read_table
 from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, LinkEnv
 
 DEPTH_CODES = {64: 0, 128: 1, 256: 2}
+INT_LINK_DOWN = 1 << 1
 TX_LATENCY_LIMIT = 12
 RX_LATENCY_LIMIT = 16
 GOODPUT_TARGET = 0.98
@@ -30,26 +31,32 @@ def results_path(name):
     return folder / f"{name}.json"
 
 
-async def link_up(env, width=None):
-    """Reset both ends and bring the link up, at a given width if set."""
+async def link_up(env, width=None, width_b=None):
+    """Reset both ends and bring the link up, at given widths if set.
+
+    width sets the transmit width of both ends, and width_b that of end b
+    alone when the two directions differ.
+    """
     await env.start()
-    if width is not None and width != env.lanes:
-        for end in env.ends.values():
+    widths = {"a": width or env.lanes, "b": width_b or width or env.lanes}
+    if any(value != env.lanes for value in widths.values()):
+        for name, end in env.ends.items():
             await end.write("CTRL", 0)
-            await end.write("CTRL", (CODE_OF_WIDTH[width] << 8) | 1)
+            await end.write("CTRL", (CODE_OF_WIDTH[widths[name]] << 8) | 1)
     await env.wait_active()
 
     # Writing LINK_EN to 0 was a link-down, which is not under test here
-    if width is not None and width != env.lanes:
+    if any(value != env.lanes for value in widths.values()):
         for end in env.ends.values():
             await end.write("INT_STATUS", 0x3FFF)
     for name in "ab":
         status = await env.ends[name].read("LINK_STATUS")
-        expected_width = CODE_OF_WIDTH[width or env.lanes]
-        far_depth = env.depth[env.far(name)]
-        assert (status >> 4) & 7 == expected_width, f"end {name}: TX_WIDTH {(status >> 4) & 7}"
-        assert (status >> 8) & 7 == expected_width, f"end {name}: RX_WIDTH {(status >> 8) & 7}"
+        far = env.far(name)
+        far_depth = env.depth[far]
+        assert (status >> 4) & 7 == CODE_OF_WIDTH[widths[name]], f"end {name}: TX_WIDTH {(status >> 4) & 7}"
+        assert (status >> 8) & 7 == CODE_OF_WIDTH[widths[far]], f"end {name}: RX_WIDTH {(status >> 8) & 7}"
         assert (status >> 12) & 3 == DEPTH_CODES[far_depth], f"end {name}: PEER_DEPTH {(status >> 12) & 3}"
+    return widths
 
 
 # ============================================================================
@@ -57,21 +64,116 @@ async def link_up(env, width=None):
 # ============================================================================
 
 
+async def check_up(env, widths):
+    """Lane enables, interrupt line, counters and grants right after link-up."""
+    for name, end in env.ends.items():
+        far = env.far(name)
+        await end.write("INT_ENABLE", 0x3FFF)
+        tx_lanes = int(end.sig["phy_tx_lane_en"].value)
+        rx_lanes = int(end.sig["phy_rx_lane_en"].value)
+        assert tx_lanes == (1 << widths[name]) - 1, f"end {name}: phy_tx_lane_en {tx_lanes:#x}"
+        assert rx_lanes == (1 << widths[far]) - 1, f"end {name}: phy_rx_lane_en {rx_lanes:#x}"
+        status = await end.read("INT_STATUS")
+        await env.cycles(2)
+        assert int(end.sig["irq"].value) == int(status != 0), f"end {name}: irq with INT_STATUS {status:#06x}"
+        if widths[name] == env.lanes and widths[far] == env.lanes:
+            assert status & INT_LINK_UP, f"end {name}: LINK_UP not set, INT_STATUS {status:#06x}"
+        for counter in ("CRC_FAIL", "LINK_DOWNS", "RETRAINS"):
+            value = await end.read(counter)
+            assert value == 0, f"end {name}: {counter} {value} after a clean bring-up"
+        assert await end.read("NULLS_TX") > 0, f"end {name}: no null flit sent"
+        assert all(end.available()), f"end {name}: tx_credits {end.available()} after link-up"
+        await end.write("INT_ENABLE", 0)
+
+
+async def check_acknowledged(env):
+    """Every data flit acknowledged: U = N at the sender, ACK = H - 1 at the receiver."""
+    for name in "ab":
+        tx_seq = await env.ends[name].read("TX_SEQ")
+        rx_seq = await env.ends[env.far(name)].read("RX_SEQ")
+        next_seq, oldest = tx_seq & 0x3FF, (tx_seq >> 16) & 0x3FF
+        ack, high = rx_seq & 0x3FF, (rx_seq >> 16) & 0x3FF
+        assert next_seq == oldest == high and ack == (high - 1) % 1024, \
+            f"end {name} TX_SEQ {tx_seq:#x}, end {env.far(name)} RX_SEQ {rx_seq:#x}"
+
+
+async def check_held(env):
+    """CREDIT_HELD of each end against the credits its transaction layer holds."""
+    for name in "ab":
+        ledger = env.ledgers[env.far(name)]
+        for cls in range(env.classes):
+            held = await env.ends[name].read("CREDIT_HELD0", 4 * cls)
+            assert held == ledger.held[cls], f"end {name}: CREDIT_HELD{cls} reads {held}, TL holds {ledger.held[cls]}"
+
+
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def bringup(dut):
+    """Bring-up from random initial state at the widths of JJ_WIDTH and
+    JJ_WIDTH_B, then packets both ways with the credits held and released."""
     env = LinkEnv(dut)
-    await link_up(env)
+    widths = await link_up(env, option("JJ_WIDTH", 0) or None, option("JJ_WIDTH_B", 0) or None)
     params = await env.ends["a"].read("PARAMS")
     assert await env.ends["a"].read("ID") == ID_VALUE
     assert params & 0x1F == env.lanes and (params >> 8) & 0x1FF == env.depth["a"] \
         and (params >> 20) & 7 == env.classes, f"PARAMS {params:#010x}"
+    await check_up(env, widths)
+
+    # Held credits while the transaction layers keep every packet
+    for end in env.ends.values():
+        end.hold_releases = True
     env.offer("a", 20)
     env.offer("b", 20)
     await env.drain()
+    await env.cycles(50)
+    await check_held(env)
+    for end in env.ends.values():
+        end.hold_releases = False
+
     await env.settle()
     await env.check_counters()
     await env.check_credits_quiescent()
-    await env.check_interrupts()
+    await env.check_interrupts(INT_LINK_UP if widths["a"] == widths["b"] == env.lanes else 0)
+    await check_acknowledged(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def core_reset_one_end(dut):
+    """A core reset of end a in a quiet link takes end b down through a
+    retrain, and both ends come up again and carry traffic."""
+    env = LinkEnv(dut)
+    await link_up(env)
+    env.offer("a", 10)
+    env.offer("b", 10)
+    await env.drain()
+    await env.settle()
+    end, other = env.ends["a"], env.ends["b"]
+
+    await RisingEdge(dut.core_clk)
+    await Timer(200, unit="ps")
+    end.sig["core_rst_n"].value = 0
+    end.in_reset = True
+    await env.cycles(30)
+    assert not int(end.sig["phy_tx_lane_en"].value), "phy_tx_lane_en high in core reset"
+    assert not int(end.sig["tx_tready"].value), "tx_tready high in core reset"
+    env.ledgers["b"].held = [0] * env.classes
+    end.discard_held()
+    end.sig["core_rst_n"].value = 1
+    await RisingEdge(dut.core_clk)
+    await RisingEdge(dut.core_clk)
+    end.in_reset = False
+    await env.wait_active(limit=60000)
+
+    assert await other.read("LINK_DOWNS") == 1, "end b: LINK_DOWNS after the far core reset"
+    assert await other.read("RETRAINS") == 1, "end b: RETRAINS after the far core reset"
+    assert await other.read("INT_STATUS") & INT_LINK_DOWN, "end b: LINK_DOWN not set"
+    assert await end.read("LINK_DOWNS") == 0, "end a: LINK_DOWNS after its own core reset"
+    env.offer("a", 10)
+    env.offer("b", 10)
+    await env.drain(limit=100000)
+    await env.settle()
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
     env.finish()
 
 

@@ -8,6 +8,7 @@ import link_build
 
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
+SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
 
 
 def run(testcase, build=None, **env):
@@ -19,8 +20,24 @@ def run(testcase, build=None, **env):
 # ============================================================================
 
 
-def test_bringup():
-    run("bringup")
+@pytest.mark.parametrize("build,width,width_b", [
+    pytest.param(DEFAULT, 16, None, id="16-256-4-x16"),
+    pytest.param(DEFAULT, 8, None, id="16-256-4-x8"),
+    pytest.param(DEFAULT, 4, None, id="16-256-4-x4"),
+    pytest.param(DEFAULT, 2, None, id="16-256-4-x2"),
+    pytest.param(DEFAULT, 16, 2, id="16-256-4-x16-x2"),
+    pytest.param(SMALL, 4, None, id="4-64-2-x4"),
+    pytest.param(SMALL, 2, None, id="4-64-2-x2"),
+    pytest.param(SMALL, 4, 2, id="4-64-2-x4-x2"),
+])
+def test_bringup(build, width, width_b):
+    extra = {"JJ_WIDTH_B": width_b} if width_b else {}
+    run("bringup", build, JJ_WIDTH=width, **extra)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
+def test_core_reset_one_end(build):
+    run("core_reset_one_end", build)
 
 
 def test_register_sweep():
