@@ -35,7 +35,10 @@ R4   The RX stream holds ready low for microseconds  Medium    No transmitter ac
      and the ACK stops. A transmitter ack timer                repairs a lost ACK, the receiver's hole       stall_with_errors. Retry controller unit
      would replay the whole window again and again,            timer a lost request or retransmission, and   test ack_stall. Top-level test rx_stall,
      with false replay counts and the engines at               the health timer a silent far end. A go-back  which counts no replay, duplicate or
-     full power.                                               walk skips entries freed while it runs.       go-back.
+     full power.                                               walk skips entries freed while it runs.       go-back. Top-level test
+                                                                                                             ack_lost_at_window_full, which loses the
+                                                                                                             headers that reopen a full window and
+                                                                                                             counts no replay, go-back or retry request.
 R5   A countdown of 7 to 0 stamped by the flit       High      ACK and MSG are stamped in lane transmit, so  Message scheduler unit test
      builder. At x16 only three counts are checked             countdown headers are consecutive wire        width_switch_countdown. Message model
      before the switch flit reaches the destriper,             flits. The countdown runs from 31, which      variant link_width. Top-level width tests
@@ -43,11 +46,12 @@ R5   A countdown of 7 to 0 stamped by the flit       High      ACK and MSG are s
      the count, so the receiver switches at the                x16. A missed switch retrains onto the width  yet, because width changes are not built.
      wrong flit.                                               in the training words.
 R6   At a 400 ns round trip a hole holds the window  High      Error targets are measured over the package   RX checker unit test
-     base for about two round trips, so the                    channel of 8 cycles each way. The first       hole_repeat_then_go_back. Top-level test
-     256-flit window stalls and goodput falls to               timeout of a hole repeats its selective       lossy (long run). Error-rate runs at the
-     about 87% of error-free. A go-back after a                request, and only the second falls back to    package channel and at 400 ns, and
-     single timeout would also cost about half a               go-back-N. The 400 ns figure is measured and  forced-loss runs for the go-back cost, not
-     flit per bad flit.                                        reported as a stated limit.                   built yet.
+     base for about two round trips, so the                    channel of 8 cycles each way. The first       hole_repeat_then_go_back. Top-level tests
+     256-flit window stalls and goodput falls to               timeout of a hole repeats its selective       retransmit_lost (a replay lost once and
+     about 87% of error-free. A go-back after a                request, and only the second falls back to    twice, a walk flit lost) and forced_losses.
+     single timeout would also cost about half a               go-back-N. The 400 ns figure is measured and  Long runs lossy and long_random. make
+     flit per bad flit.                                        reported as a stated limit.                   measure (measure_errors) at the package
+                                                                                                             channel and at 400 ns.
 R7   Credits of 64 bytes returned modulo 256 allow   High      CREDIT carries the cumulative return divided  Credit bound assertions in the credit
      only 255 outstanding per class, so one class              by 4, so up to 1,020 credits may be           manager checker, and credit manager unit
      reaches about 32% of the ceiling at 400 ns.               outstanding per class, and a class in use     tests random_exchange and protocol_errors.
@@ -66,8 +70,11 @@ R9   Even and odd reorder halves of four banks each  Medium    Reorder halves us
                                                                own block.
 R10  A 64-entry receiver facing a 256-entry          Low       Training words carry DEPTH, and each          RX checker unit test reorder_full. Retry
      transmitter turns every RX stall longer than              transmitter's window is the smaller of the    controller unit test window_fill at every
-     64 flits into repeated go-backs.                          two ends' DEPTH.                              far DEPTH. Top-level test mixed_depth (DEPTH
-                                                                                                             64 against 256).
+     64 flits into repeated go-backs.                          two ends' DEPTH.                              far DEPTH. Top-level tests mixed_depth
+                                                                                                             (DEPTH 64 against 256) and
+                                                                                                             ack_lost_at_window_full at that build, which
+                                                                                                             reads 64 flits in flight at the 256-entry
+                                                                                                             sender during a stall.
 S1   Class 0 has 64 credits granted. One beat holds  High      A flit also closes, with the pad code, when   Packer unit tests
      a complete 64-byte packet A and the start of a            its last packet is complete and the next      blocked_packet_releases_flit and
      4 KiB packet B, which lacks credits. The flit             packet lacks credits.                         starved_class. Top-level test starved_class.
@@ -77,9 +84,9 @@ S1   Class 0 has 64 credits granted. One beat holds  High      A flit also close
 S2   A burst destroys five flits, the receiver       High      A go-back timer runs while any sequence       RX checker unit tests go_back_resend_lost,
      falls back to go-back-N and H moves past them.            below H is missing, is reloaded by progress,  go_back_request_lost and
      A resent flit is lost again during the walk.              and repeats the go-back when it expires. H    go_back_during_stall. Message model variants
-     It was never tracked, so no one asks for it,              and the stored flits are kept.                link_retry and plan_gap_timer.
-     the window fills and good headers keep the
-     health timer quiet. A lost go-back request
+     It was never tracked, so no one asks for it,              and the stored flits are kept.                link_retry and plan_gap_timer. Top-level
+     the window fills and good headers keep the                                                              tests goback_untracked_loss, retransmit_lost
+     health timer quiet. A lost go-back request                                                              and forced_losses.
      stalls the same way.
 S3   One end is reset while the other has taken      High      tx_tsop marks packet starts. On a link-down   Packer unit tests link_down_resync,
      half of a packet from its TX stream. After the            the packer clears its parser and discards     mark_inside_packet and mark_missing.
@@ -96,9 +103,9 @@ S4   A sends IDLE_REQ with an empty replay buffer,   High      New data flits ar
 S5   A's transaction layer holds packets worth 600   High      The held count per class survives a           Credit manager unit test
      of 1,020 credits when B alone is reset. At                link-down, and the returned count starts at   held_credits_survive_link_down. Message
      link-up A grants all 1,020 although only 420              the advertised total less the held count. A   model variants link_restart and
-     are free, and the later release of the 600                transaction layer discards its held packets   plan_restart. Top-level test reset_alone
-     leaves B holding more than the advertised                 when its own end's core is reset.             with a core reset of either end runs the case
-     total.                                                                                                  but does not check the held count after it.
+     are free, and the later release of the 600                transaction layer discards its held packets   plan_restart. Top-level test restart_credit,
+     leaves B holding more than the advertised                 when its own end's core is reset.             and reset_alone with a core reset of either
+     total.                                                                                                  end, which checks the held counts after it.
 S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder repeats IDLE_ACK and sleeps     Power manager unit test answers_init_done.
      stays awake, A's health timer retrains on                 only after the requester's lanes go quiet.    Message model variants link_power,
      lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           plan_idle_answer, plan_answer_hold and
@@ -115,4 +122,4 @@ A receiver that tracks one hole at a time, with go-back-N on any second loss, ca
 3 Status
 ========
 
-A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.
+A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 check delivery, the wire rules, counters, held credits, link state and interrupts after the link-down, and restart_credit checks the grant after link-up with credits held at the far end.

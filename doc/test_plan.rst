@@ -75,8 +75,10 @@ The top-level tests are listed in the table below. They run in the two-instance 
 Test                       Stimulus and checks                                           Status
 =========================  ============================================================  ==================
 bringup                    Two instances from random initial state at every width from   Written
-                           x2 to LANES and at mixed widths, checking link state, widths
-                           and peer DEPTH (also bringup_mixed_widths)
+                           x2 to LANES and with x2 against LANES, at the default build
+                           and at LANES 4, DEPTH 64 and CLASSES 2, checking link state,
+                           widths, peer DEPTH, lane enables, irq, counters, CREDIT_HELD
+                           with the credits held, and TX_SEQ and RX_SEQ after traffic
 traffic                    Packets of 64 bytes to 4 KiB in every class, both             Written
                            directions, at x16, x8, x4 and x2, random backpressure,
                            scoreboard of exactly-once in-order delivery
@@ -88,6 +90,11 @@ light_load                 Sparse packets with null flits between them          
 bubbles                    tvalid bubbles inside large packets at light load (R1)        Written
 rx_stall                   rx_tready low for long periods, with no replay counted and    Written
                            no loss (R4)
+ack_lost_at_window_full    The sender at window full behind a stalled receiver, and the  Written
+                           first one and then four headers with the reopening ACK lost,
+                           with no replay, go-back or retry request (C2, R4). Also run
+                           with DEPTH 256 sending to DEPTH 64, where the window is 64
+                           (R10)
 single_class               All traffic in one class at full rate (R7)                    Written
 credit_release_next_cycle  Credits released in the cycle after delivery                  Written, expected
                                                                                          failure
@@ -95,19 +102,48 @@ skew_offsets               Lane skew of 0 to 8 words and random bit offsets at  
                            bring-up
 lossy                      Burst errors beyond correction, every packet recovered by     Written, long
                            replay
+long_random                Random bit errors, correctable symbols and bursts beyond      Written, long
+                           correction at three rates, lane skew and bit offsets, then a
+                           lost lane in each direction. Delivery exactly once and in
+                           order, no failed flit released, no new flit beyond the far
+                           ACK plus the window and credits within the advertised total
+                           are checked throughout, and counters after each rate (R6)
 lane_down                  One lane lost for 200 cycles in mid-traffic, retrain without  Written, long
                            a link-down
 mixed_depth                Builds of DEPTH 64 and 256 back to back under RX stalls       Written
                            (R10)
 reset_alone                Core reset and APB reset of either end alone in mid-traffic,  Written
                            with an access in the first cycle after each, checking
-                           ports in reset and delivery after the link-down, but not
-                           counters or held credits after a core reset (S3, S5)
-core_reset_one_end         Core reset of one end after bring-up, far end taken down      Written
-                           through a retrain, both ends up again with traffic
+                           ports in reset and delivery after the link-down. After a
+                           core reset, the reset end's registers, counters, held
+                           credits and link state are read at their reset values, the
+                           far end is checked in TRAIN against the link-down table,
+                           and counters, credits and interrupts of both ends are
+                           checked once traffic has run again (S3, S5)
+core_reset_one_end         Core reset of one end in a quiet link at both builds of       Written
+                           bringup, far end taken down through one retrain, both ends
+                           up again with traffic
+restart_credit             Model finding 4 read from its test input: 600 credits held    Written
+                           at end b across a core reset of end a, the first CREDIT
+                           after link-up granting 420, then the release (S5)
 starved_class              A blocked class behind a complete packet of another (S1)      Written
 forced_losses              Forced bursts of five losses, with a resent flit and a go-    Written
                            back request lost again (S2)
+retransmit_lost            A selective replay lost once and twice, and a flit of a go-   Written
+                           back walk lost again, with every RETRY on the wire and
+                           GO_BACK checked (C1, R6)
+wrap_selective             Selective retries with the loss at SEQ 1023 on the first lap  Written
+                           and at SEQ 0 on the second, one request and one replay each
+                           (C3)
+goback_untracked_loss      Model finding 1 read from its test input: five losses, a      Written
+                           walk flit lost again, ACK and H while the go-back timer runs,
+                           the repeated go-back (S2)
+control_request_lost       Model finding 5 read from its test input: the INIT_DONE       Written
+                           request of end a lost, end b repeating its own after
+                           RETRY_TIMEOUT and end a answering it
+bypass_read_in_flight      Model finding 6 read from its test input: rx_tready raised    Written
+                           at 30 offsets around the arrival of the next flit in order
+                           behind a stored one
 width                      Every width step under full and light load, with skewed       Not built yet
                            returning lanes and corrupted countdown headers, and the
                            longest TX stream stall measured (R3, R5)
@@ -129,20 +165,21 @@ The corner cases of the requirements map to tests as listed in the table below.
 ===  ============================================  ========================================  =============
 ID   Corner case                                   Test                                      Status
 ===  ============================================  ========================================  =============
-C1   A retransmitted flit is itself corrupted      go_back, and a directed case in           Not built yet
-                                                   fec_correctable
-C2   The only ACK-carrying flit is lost while the  rx_stall, with the last header before     Not built yet
-     sender sits at window full                    the stall ends lost
-C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence   Unit test only
-     retry                                         1023. The retry controller unit test
-                                                   selective_wrap covers the transmitter.
+C1   A retransmitted flit is itself corrupted      retransmit_lost, for a selective replay   Written
+                                                   and for a flit of a go-back walk
+C2   The only ACK-carrying flit is lost while the  ack_lost_at_window_full, and rx_stall     Written
+     sender sits at window full
+C3   The sequence number wraps during a selective  wrap_selective, with the loss at SEQ      Written
+     retry                                         1023 and at 0. The retry controller unit
+                                                   test selective_wrap covers the
+                                                   transmitter.
 C4   A width change is requested while a go-back   width, with a forced go-back              Not built yet
      walk runs
 C5   One end requests idle as the other asks for   idle, with a loss forced just before      Not built yet
      a retry                                       IDLE_REQ
 ===  ============================================  ========================================  =============
 
-Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases, and no test reads them yet.
+Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases. The top-level tests goback_untracked_loss, restart_credit, control_request_lost and bypass_read_in_flight read findings 1, 4, 5 and 6, and a missing input fails them. The WIDTH_REQ half of finding 5 and the five idle findings wait for width changes and idle.
 
 4 Cover points
 ==============
@@ -180,18 +217,20 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. The latency and goodput figures are measured by the top-level tests measure_latency and measure_goodput and printed by a script in dv/top, and no make target calls them yet.
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. ``make measure`` runs the top-level tests measure_latency, measure_goodput and measure_errors through a script in dv/top and prints each figure against its limit, and the figures are recorded in the README.
+
+The error-rate runs make 200 wire flits uncorrectable in each direction, one at a random position in every 1,000 wire flits, while end a sends at full load with 64-byte to 4 KiB packets. Goodput is the rate of new packet slots on the wire in that window against the rate of an error-free window of 8,000 cycles at the same channel delay, and the flits sent per bad flit are the replayed data flits over the data flits that failed. The package channel is 8 cycles each way. The 400 ns round trip is taken as a channel delay of 107 cycles each way, with RETRY_TIMEOUT raised to 320 cycles so that it exceeds the request round trip.
 
 ===============  ====================================  ==========================  ==================
 Make target      Target                                Limit                       Status
 ===============  ====================================  ==========================  ==================
-measure-latency  TX latency, x16, no gap pending       At most 12 cycles           Test written
-measure-latency  RX latency, x16, no gap pending       At most 16 cycles           Test written
-measure-goodput  Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Test written
+make measure     TX latency, x16, no gap pending       At most 12 cycles           Measured
+make measure     RX latency, x16, no gap pending       At most 16 cycles           Measured
+make measure     Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Measured
                  4 KiB, RX never stalls
-measure-errors   Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Not built yet
-measure-errors   Flits sent per bad flit               Under 1.3                   Not built yet
-measure-errors   Goodput at a 400 ns round trip        Reported as a stated limit  Not built yet
+make measure     Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Measured
+make measure     Flits sent per bad flit               Under 1.3                   Measured
+make measure     Goodput at a 400 ns round trip        Reported as a stated limit  Measured
 measure-power    FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Not built yet
                  5% load
 measure-width    TX stream stall during a width        At most 48 cycles           Not built yet

@@ -282,6 +282,8 @@ class ErrorPlan:
     many consecutive bits on one lane word. forced maps a wire flit index
     to an error vector in flit coordinates, and forced_seq maps the SEQ of a
     data flit to how many of its transmissions are made uncorrectable.
+    forced_header, when set, is called with the 32-bit header of every
+    flit and makes the flit uncorrectable when it returns true.
     """
 
     symbol_prob: float = 0.0
@@ -291,6 +293,7 @@ class ErrorPlan:
     forced: dict = field(default_factory=dict)
     forced_seq: dict = field(default_factory=dict)
     enabled: bool = True
+    forced_header: object = None
 
     def active(self):
         return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
@@ -398,6 +401,8 @@ class WireTap:
             plan.forced_seq[seq] -= 1
             if not plan.forced_seq[seq]:
                 del plan.forced_seq[seq]
+            return UNCORRECTABLE
+        if plan.forced_header is not None and plan.forced_header(header):
             return UNCORRECTABLE
         error = 0
         rng = self.rng

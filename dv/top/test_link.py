@@ -65,6 +65,35 @@ def test_forced_losses():
     run("forced_losses")
 
 
+def test_retransmit_lost():
+    run("retransmit_lost")
+
+
+@pytest.mark.parametrize("build", [DEFAULT, MIXED], ids=["16-256-4", "16-64-256-4"])
+def test_ack_lost_at_window_full(build):
+    run("ack_lost_at_window_full", build)
+
+
+def test_wrap_selective():
+    run("wrap_selective")
+
+
+def test_model_goback_untracked_loss():
+    run("goback_untracked_loss")
+
+
+def test_model_control_request_lost():
+    run("control_request_lost")
+
+
+def test_model_restart_credit():
+    run("restart_credit")
+
+
+def test_model_rx_bypass_read_in_flight():
+    run("bypass_read_in_flight")
+
+
 def test_starved_class():
     run("starved_class")
 
@@ -117,6 +146,11 @@ def test_lossy():
 @pytest.mark.long
 def test_lane_down():
     run("lane_down")
+
+
+@pytest.mark.long
+def test_long_random():
+    run("long_random")
 
 
 @pytest.mark.long

@@ -46,6 +46,16 @@ module jj_reorder_buf_chk
   ack_below_release :
   assert property (ack == release_seq - 1'b1);
 
+  // Release in sequence order, at most one flit per cycle
+  release_in_order :
+  assert property (!$past(
+      clear
+  ) |-> release_seq == $past(
+      release_seq
+  ) || release_seq == $past(
+      release_seq
+  ) + 1'b1);
+
   pair_needs_first :
   assert property (read_second |-> read_first);
 

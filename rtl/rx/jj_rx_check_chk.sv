@@ -70,6 +70,10 @@ module jj_rx_check_chk
   forward_trusted :
   assert property (forward |-> arrive && trusted);
 
+  // Only a flit that passed its CRC check is stored or released
+  write_trusted :
+  assert property (wr_valid |-> $past(arrive && trusted));
+
   // Hole table
   for (genvar i = 0; i < MAX_HOLES; i++) begin : g_hole
     hole_below_frontier :

@@ -73,6 +73,19 @@ module jj_credit_mgr_chk
     no_credit_before_grant :
     assert property (disable iff (rst) !heard[c] |-> avail[c] == '0);
 
+    consume_after_grant :
+    assert property (disable iff (rst) consume[c] != '0 |-> heard[c]);
+
+    // Outside a link-down, credits fall only by what was consumed
+    avail_falls_by_consume :
+    assert property (disable iff (rst || link_down) ##1 !$past(
+        link_down
+    ) |-> 11'(avail[c]) + 11'($past(
+        consume[c]
+    )) >= 11'($past(
+        avail[c]
+    )));
+
     // Receive credits
     held_bound :
     assert property (disable iff (rst || link_down || overrun_error || overrun_seen)

@@ -90,6 +90,9 @@ module jj_retry_ctrl_chk
   window_bound :
   assert property (disable iff (rst) 32'(in_flight) <= DEPTH);
 
+  in_flight_span :
+  assert property (disable iff (rst) in_flight == seq_diff(next_seq, oldest_seq));
+
   new_within_window :
   assert property (disable iff (rst) write_issue |-> in_flight < window_size);
 

@@ -41,8 +41,8 @@ The checks need Verilator 5.052, Yosys with read_slang, slang and Verible on the
 | `make elab` | Yosys read_slang on the builds in `ELAB_BUILDS`, then checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level cocotb tests through pytest, without the long runs |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests that must catch them |
-| `make long` | Longer top-level runs, not part of CI |
-| `make measure` | Latency and goodput targets at x16, not part of CI |
+| `make long` | Longer top-level runs, among them the long random run with errors, skew and lost lanes, not part of CI |
+| `make measure` | Latency, goodput and error-rate targets at x16, not part of CI |
 | `make model` | Protocol models with rumur, not part of CI |
 | `make synth` | ASAP7 synthesis and timing of each unit, not part of CI (currently fails, see section 4) |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
@@ -68,14 +68,12 @@ The items below are open in this version. Each has its reason.
 |---|---|
 | Width changes (WIDTH_REQ, WIDTH_GRANT, WIDTH_SWITCH, automatic width) | Not built. The width is set by software at training. The 48-cycle stall target for a width change is not measured, and the corner case of a width change during a go-back replay is not tested. |
 | Low-power idle (IDLE_REQ, IDLE_ACK, sleep and wake) | Not built. The power manager does not gate engine enables or SRAM sleep, because each unit enables only for its own work. The x2 and 5% load power target is not measured, and the corner case of an idle request crossing a retry request is not tested. |
-| Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
 | Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
 | Timing at 533 MHz | `make synth` fails: jj_tx_packer misses setup by 73.7 ps (first attempt -1,955 ps) and jj_reorder_buf by 11.7 ps on a port path. Every other unit meets. See `syn/README.rst`, sections 3 and 4. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Mutant M18 | Waived: its change acts only in the first cycle after a clear, where it has no visible effect, and eqy cannot prove this from an arbitrary start state. |
 | Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
-| Top-level core reset | The core-reset cases of `test_reset_alone` check delivery and the wire rules after the link-down, and not the counters, credits or interrupts after it. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are tested on the register block alone, not in the running link. |
 | Deskew after narrowing | The deskew delay never shrinks while any lane stays up, so up to 8 cycles of extra RX latency can remain after lanes drop. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang and Verible of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
