@@ -516,8 +516,13 @@ async def goback_untracked_loss(dut):
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def control_request_lost(dut):
-    """The INIT_DONE request of end a fails its CRC, so end b keeps
-    repeating its own until end a answers it (model finding 5)."""
+    """The INIT_DONE request of end a fails its CRC (model finding 5).
+
+    A request that arrives in INIT is answered once the end is ACTIVE
+    (Juja-DLL Interface Specification, section 6.2), so end b can get its
+    answer before its own repeat falls due. The first answer of end a is
+    lost as well, so that end b must repeat its request.
+    """
     case = load_case("control_request_lost")
     lost = collections.Counter()
     for event in case["events"]:
@@ -525,6 +530,7 @@ async def control_request_lost(dut):
         if "send" in event and event["send"] in (None, "null") and event.get("fate") == "corrupted":
             lost[(event["end"].lower(), control_msg(event["msg"], event.get("arg", 0)))] += 1
     assert lost, "case has no corrupted request"
+    lost[("a", control_msg("INIT_DONE", 1))] += 1
     env = LinkEnv(dut)
     sent = []
 
@@ -558,9 +564,10 @@ async def control_request_lost(dut):
     requests_b = [cycle for name, cycle, arg, _ in sent if name == "b" and arg == 0]
     answers_a = [cycle for name, cycle, arg, bad in sent if name == "a" and arg == 1 and not bad]
     timeout = await env.ends["b"].read("RETRY_TIMEOUT")
-    assert len(requests_b) >= 2, f"end b sent INIT_DONE 0 at {requests_b}, no repeat"
-    assert requests_b[1] - requests_b[0] >= timeout, f"end b repeated INIT_DONE after {requests_b[1] - requests_b[0]} cycles"
-    assert answers_a and answers_a[0] > requests_b[0], f"end a answered at {answers_a}, b asked at {requests_b}"
+    assert len(requests_b) >= 2, f"end b sent INIT_DONE 0 at {requests_b}, no repeat after a lost answer"
+    assert requests_b[1] - requests_b[0] >= timeout, \
+        f"end b repeated INIT_DONE after {requests_b[1] - requests_b[0]} cycles, RETRY_TIMEOUT {timeout}"
+    assert answers_a and answers_a[0] > requests_b[1], f"end a answered at {answers_a}, b asked at {requests_b}"
     env.offer("a", 20)
     env.offer("b", 20)
     await env.drain()
