@@ -129,6 +129,8 @@ restart_credit             Model finding 4 read from its test input: 600 credits
 starved_class              A blocked class behind a complete packet of another (S1)      Written
 forced_losses              Forced bursts of five losses, with a resent flit and a go-    Written
                            back request lost again (S2)
+crc_count_after_retrain    Four CRC failures at a CRC_THRESHOLD of 4 start a retrain,    Written
+                           and one more failure after it starts none
 retransmit_lost            A selective replay lost once and twice, and a flit of a go-   Written
                            back walk lost again, with every RETRY on the wire and
                            GO_BACK checked (C1, R6)

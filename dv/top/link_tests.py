@@ -449,6 +449,35 @@ async def wrap_selective(dut):
     env.finish()
 
 
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def crc_count_after_retrain(dut):
+    """CRC failures reaching CRC_THRESHOLD start a retrain, and the count
+    restarts there, so one more failure after it starts none."""
+    threshold = 4
+    env = LinkEnv(dut, beat_mode="full", lengths=[16])
+    await link_up(env)
+    receiver = env.ends["b"]
+    await receiver.write("CRC_THRESHOLD", threshold)
+    await receiver.write("CRC_WINDOW", 0xFFFFF)
+    env.offer("a", 1500)
+    env.plans["a"].forced_seq = {seq: 1 for seq in range(100, 100 + 10 * threshold, 10)}
+    start = env.cycle
+    while await receiver.read("RETRAINS") == 0:
+        assert env.cycle - start < 20000, "no retrain after CRC_THRESHOLD failures"
+        await env.cycles(50)
+    await env.wait_active()
+    await env.cycles(200)
+    tap = env.directions["a"].tap
+    env.plans["a"].forced = {tap.count + 20: UNCORRECTABLE}
+    await env.cycles(2000)
+    assert not env.plans["a"].forced, "the loss after the retrain was not applied"
+    retrains = await receiver.read("RETRAINS")
+    assert retrains == 1, f"end b: RETRAINS {retrains} after one failure past the retrain, threshold {threshold}"
+    await env.drain(limit=100000)
+    await env.settle()
+    env.finish()
+
+
 # ============================================================================
 # Findings of the protocol models
 # ============================================================================
@@ -1079,7 +1108,7 @@ async def measure_errors(dut):
     def count_bad(record):
         if record.corrupted and record.outcome.crc_fail:
             bad["all"] += 1
-            bad["data"] += int(record.data)
+            bad["data"] += record.header["data"]
     env.directions["a"].tap.listeners.append(count_bad)
 
     # Error-free reference at the same delay
@@ -1220,6 +1249,26 @@ async def long_random(dut):
     for end in env.ends.values():
         await end.write("INT_STATUS", 0x3FFF)
 
+    # The kind of the last wire flit before each training, to place a
+    # counter mismatch at a retrain
+    before_training = {name: [] for name in "ab"}
+    for name in "ab":
+        last = {"kind": None, "replayed": 0, "data": 0}
+
+        def heard(record, last=last, checker=env.checkers[name], name=name):
+            kind = "null" if not record.header["data"] else "new"
+            if checker.tx.replayed != last["replayed"]:
+                kind = f"replay {record.seq}"
+            if decode_msg(record.header["msg"])[0] == "RETRAIN":
+                kind += " RETRAIN" + (" lost" if record.corrupted and record.outcome.crc_fail else "")
+                before_training[name].append((record.last_cycle, kind, "stamped"))
+            last.update(kind=kind, replayed=checker.tx.replayed, cycle=record.last_cycle)
+
+        def training(live, last=last, name=name):
+            before_training[name].append((last.get("cycle"), last["kind"], live))
+        env.directions[name].tap.listeners.append(heard)
+        env.directions[name].tap.epoch_listeners.append(training)
+
     # Delivery, CRC and window are checked on every flit, credits every
     # fourth cycle, and the counters after each rate
     for rates in ERROR_RATES:
@@ -1233,9 +1282,14 @@ async def long_random(dut):
         env.offer("b", packets // 2)
         await env.drain(limit=400000, quiet=20000)
         await env.settle()
-        await env.check_counters()
+        try:
+            await env.check_counters()
+        except AssertionError:
+            for name in "ab":
+                dut._log.error("end %s: flits before each training %s", name, before_training[name])
+            raise
         await env.check_credits_quiescent()
-        dut._log.info("rates %s: %s", rates, {name: vars(env.checkers[name].rx) for name in "ab"})
+        dut._log.info("rates %s: %s", rates, {name: vars(env.checkers[name].tx) for name in "ab"})
 
     # Lost lanes in both directions, one at a time, in mid-traffic
     env.set_rx_ready("a", 1.0)

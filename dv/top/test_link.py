@@ -78,6 +78,10 @@ def test_wrap_selective():
     run("wrap_selective")
 
 
+def test_crc_count_after_retrain():
+    run("crc_count_after_retrain")
+
+
 def test_model_goback_untracked_loss():
     run("goback_untracked_loss")
 

@@ -51,13 +51,16 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured on this version by the make target named in each row.
+The figures below were measured on this version by the make target named in each row. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | TX latency, x16, no gap pending | at most 12 cycles | 11 cycles | `make measure` |
 | RX latency, x16, no gap pending | at most 16 cycles | 13 cycles | `make measure` |
 | Error-free goodput, x16, 64 B to 4 KiB, RX never stalls | at least 98% of 240/256 | 100.00% | `make measure` |
+| Goodput, x16, one flit in 1,000 failing after FEC, package channel | at least 95% of the error-free figure | 99.86% | `make measure` |
+| Flits sent per bad flit, same run | under 1.3 | 1.000 (200 resent for 200 bad flits, no go-back) | `make measure` |
+| Goodput, x16, one flit in 1,000 failing after FEC, 400 ns round trip | stated limit, about 87% | 85.32% | `make measure` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 ## 4 Known issues
