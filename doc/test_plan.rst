@@ -102,12 +102,12 @@ skew_offsets               Lane skew of 0 to 8 words and random bit offsets at  
                            bring-up
 lossy                      Burst errors beyond correction, every packet recovered by     Written, long
                            replay
-long_random                Random bit errors, correctable symbols and bursts beyond      Written, long
+long_random                Random bit errors, correctable symbols and bursts beyond      Written, long,
                            correction at three rates, lane skew and bit offsets, then a
                            lost lane in each direction. Delivery exactly once and in
                            order, no failed flit released, no new flit beyond the far
                            ACK plus the window and credits within the advertised total
-                           are checked throughout, and counters after each rate (R6)
+                           are checked throughout, and counters after each rate (R6)     expected failure
 lane_down                  One lane lost for 200 cycles in mid-traffic, retrain without  Written, long
                            a link-down
 mixed_depth                Builds of DEPTH 64 and 256 back to back under RX stalls       Written

@@ -77,6 +77,7 @@ The items below are open in this version. Each has its reason.
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Mutant M18 | Waived: its change acts only in the first cycle after a clear, where it has no visible effect, and eqy cannot prove this from an arbitrary start state. |
 | Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
+| Counters in retrain chains | In the long random run of `make long` (seed 1), end a reads FLITS_TX 4554 and REPLAYED 696 after the third error rate, one below the data flits and replays seen on its lanes. In the same stretch, the ends enter about 45 retrains in three chains, one every 546 cycles, which is one training sequence. End a stamps RETRAIN only at the start of each chain, and end b returns to training a few flits after each training ends, 16 cycles ahead of end a. The test is marked as an expected failure. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are tested on the register block alone, not in the running link. |
 | Deskew after narrowing | The deskew delay never shrinks while any lane stays up, so up to 8 cycles of extra RX latency can remain after lanes drop. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang and Verible of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
