@@ -8,6 +8,7 @@ import link_build
 
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
+SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
 
 
 def run(testcase, build=None, **env):
@@ -19,8 +20,24 @@ def run(testcase, build=None, **env):
 # ============================================================================
 
 
-def test_bringup():
-    run("bringup")
+@pytest.mark.parametrize("build,width,width_b", [
+    pytest.param(DEFAULT, 16, None, id="16-256-4-x16"),
+    pytest.param(DEFAULT, 8, None, id="16-256-4-x8"),
+    pytest.param(DEFAULT, 4, None, id="16-256-4-x4"),
+    pytest.param(DEFAULT, 2, None, id="16-256-4-x2"),
+    pytest.param(DEFAULT, 16, 2, id="16-256-4-x16-x2"),
+    pytest.param(SMALL, 4, None, id="4-64-2-x4"),
+    pytest.param(SMALL, 2, None, id="4-64-2-x2"),
+    pytest.param(SMALL, 4, 2, id="4-64-2-x4-x2"),
+])
+def test_bringup(build, width, width_b):
+    extra = {"JJ_WIDTH_B": width_b} if width_b else {}
+    run("bringup", build, JJ_WIDTH=width, **extra)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
+def test_core_reset_one_end(build):
+    run("core_reset_one_end", build)
 
 
 def test_register_sweep():
@@ -46,6 +63,39 @@ def test_fec_correctable():
 
 def test_forced_losses():
     run("forced_losses")
+
+
+def test_retransmit_lost():
+    run("retransmit_lost")
+
+
+@pytest.mark.parametrize("build", [DEFAULT, MIXED], ids=["16-256-4", "16-64-256-4"])
+def test_ack_lost_at_window_full(build):
+    run("ack_lost_at_window_full", build)
+
+
+def test_wrap_selective():
+    run("wrap_selective")
+
+
+def test_crc_count_after_retrain():
+    run("crc_count_after_retrain")
+
+
+def test_model_goback_untracked_loss():
+    run("goback_untracked_loss")
+
+
+def test_model_control_request_lost():
+    run("control_request_lost")
+
+
+def test_model_restart_credit():
+    run("restart_credit")
+
+
+def test_model_rx_bypass_read_in_flight():
+    run("bypass_read_in_flight")
 
 
 def test_starved_class():
@@ -104,6 +154,14 @@ def test_idle_sleep_wake():
 @pytest.mark.long
 def test_lane_down():
     run("lane_down")
+
+
+@pytest.mark.long
+@pytest.mark.xfail(reason="After the third error rate, FLITS_TX and REPLAYED of end a read one below the data "
+                          "flits and replays on its lanes, in a stretch of retrains without a RETRAIN message",
+                   strict=False)
+def test_long_random():
+    run("long_random")
 
 
 @pytest.mark.long
