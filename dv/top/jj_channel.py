@@ -254,6 +254,7 @@ class WireFlit:
     outcome: FecOutcome = field(default_factory=FecOutcome)
     sealed: bool = True
     arrive_cycle: int = -1
+    switch: bool = False
 
     @property
     def header(self):
@@ -291,6 +292,7 @@ class ErrorPlan:
     forced: dict = field(default_factory=dict)
     forced_seq: dict = field(default_factory=dict)
     enabled: bool = True
+    header_rule: object = None
 
     def active(self):
         return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
@@ -381,6 +383,14 @@ class WireTap:
         self.live = None
         self.count = 0
 
+        # Width switch, followed from the headers of this direction
+        self.strobes = 0
+        self.wcount_base = None
+        self.requested_width = 0
+        self.switch_at = None
+        self.switch_width = 0
+        self.switches = []
+
     def reset(self):
         self.framed = False
         self.word_index = 0
@@ -393,6 +403,10 @@ class WireTap:
         forced = plan.forced.pop(self.count, None)
         if forced is not None:
             return forced
+        if plan.header_rule is not None:
+            forced = plan.header_rule(self.count, header)
+            if forced is not None:
+                return forced
         seq = (header >> 21) & 0x3FF
         if header >> 31 and plan.forced_seq.get(seq):
             plan.forced_seq[seq] -= 1
@@ -420,6 +434,7 @@ class WireTap:
         """
         garbage = garbage or {}
         out = list(words)
+        self.strobes += 1
         if not lane_en & 1:
             self.reset()
             return out
@@ -443,6 +458,8 @@ class WireTap:
                 for listener in self.epoch_listeners:
                     listener(lane0["live"])
             self.training_seen += 1
+            self.wcount_base = (self.strobes, lane0["wcount"])
+            self.switch_at = None
             self.width = WIDTH_OF_CODE.get(lane0["width"], 0)
             self.framed = self.width > 0
             self.word_index = 0
@@ -451,6 +468,11 @@ class WireTap:
         if not self.framed:
             return out
         self.in_training = False
+        if self.word_index == 0 and self.switch_at == self.count:
+            self.width = self.switch_width
+            self.switch_at = None
+            self.switches.append({"index": self.count, "width": self.width, "cycle": cycle,
+                                  "wcount": self.wcount()})
         width = self.width
         plain = []
         for lane in range(width):
@@ -482,6 +504,7 @@ class WireTap:
             for lane in range(width):
                 flit |= plain[lane] << (WORD_BITS * (index * width + lane))
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error)
+        self._follow_width(record)
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)
         if self.flit_error:
@@ -492,6 +515,28 @@ class WireTap:
         self.flits.append(record)
         for listener in self.listeners:
             listener(record)
+
+
+    def wcount(self):
+        """Wire-word count of the current word slot, from the last training word."""
+        if self.wcount_base is None:
+            return None
+        strobes, wcount = self.wcount_base
+        return (wcount + self.strobes - strobes) % 32
+
+    def _follow_width(self, record):
+        message = record.flit & 0x7FF
+        if message & 0x600:
+            return
+        kind, argument = (message >> 5) & 0xF, message & 0x1F
+        if kind == 2:
+            self.requested_width = WIDTH_OF_CODE.get(argument, 0)
+        elif kind == 4 and argument:
+            self.switch_at = record.index + argument
+            self.switch_width = self.requested_width
+        if self.switches and self.switches[-1]["index"] == record.index:
+            self.switches[-1]["seq"] = record.seq
+            record.switch = True
 
 
 # ============================================================================
@@ -513,6 +558,17 @@ class Direction:
         self.down = {}
         self.words_taken = 0
 
+        # Returning lanes: lock time, new skew and bit offset, lanes that
+        # never lock, and injected wake signals
+        self.lock_cycles = 0
+        self.return_skews = {}
+        self.held = set()
+        self.locking = {}
+        self.enabled = 0
+        self.wake_pulses = 0
+        self.quiet_delay = 0
+        self.lingering = {}
+
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
         self.skew_values = list(skews)
@@ -521,21 +577,69 @@ class Direction:
     def lane_down(self, lane, cycles):
         self.down[lane] = cycles
 
+    def hold_lane(self, lane, held=True):
+        """A held lane never gains lock at the far PHY."""
+        if held:
+            self.held.add(lane)
+        else:
+            self.held.discard(lane)
+
+    def inject_wake(self, cycles=1):
+        self.wake_pulses = max(self.wake_pulses, cycles)
+
+    def _follow_enables(self, tx_lane_en):
+        rising = tx_lane_en & ~self.enabled
+        falling = self.enabled & ~tx_lane_en
+        for lane in range(self.lanes):
+            if (falling >> lane) & 1 and self.quiet_delay:
+                self.lingering[lane] = self.quiet_delay
+            if (rising >> lane) & 1:
+                if self.lock_cycles:
+                    self.locking[lane] = self.lock_cycles
+                if lane in self.return_skews:
+                    words, offset = self.return_skews.pop(lane)
+                    self.skews[lane] = LaneDelay(self.rng, words, offset)
+                    self.skew_values[lane] = (words, offset)
+        self.enabled = tx_lane_en
+
     def step(self, cycle, strobe, tx_words, tx_lane_en, wake_req):
         """One core cycle. Returns (valid, words, lane_en, wake) for the far end."""
         words = None
         if strobe:
             self.words_taken += 1
+            self._follow_enables(tx_lane_en)
             garbage = {lane: self.rng.getrandbits(WORD_BITS) for lane in self.down}
+            for lane in self.held:
+                garbage.setdefault(lane, self.rng.getrandbits(WORD_BITS))
             words = self.tap.strobe(cycle, tx_words, tx_lane_en, garbage)
+            for lane in self.lingering:
+                words[lane] = 0
             words = [self.skews[lane].push(words[lane]) for lane in range(self.lanes)]
+
+        # A stopped lane keeps its lock for quiet_delay cycles, carrying zeros
+        up_mask = 0
+        for lane in list(self.lingering):
+            up_mask |= 1 << lane
+            self.lingering[lane] -= 1
+            if self.lingering[lane] <= 0 or (self.enabled >> lane) & 1:
+                del self.lingering[lane]
         down_mask = 0
         for lane in list(self.down):
             down_mask |= 1 << lane
             self.down[lane] -= 1
             if self.down[lane] <= 0:
                 del self.down[lane]
-        self.line.append((strobe, words, tx_lane_en & ~down_mask, wake_req))
+        for lane in list(self.locking):
+            down_mask |= 1 << lane
+            self.locking[lane] -= 1
+            if self.locking[lane] <= 0:
+                del self.locking[lane]
+        for lane in self.held:
+            down_mask |= 1 << lane
+        if self.wake_pulses:
+            wake_req = 1
+            self.wake_pulses -= 1
+        self.line.append((strobe, words, (self.enabled | up_mask) & ~down_mask, wake_req))
         return self.line.popleft()
 
 

@@ -370,6 +370,9 @@ class WireChecker:
 
         # MSG rotation and counts
         kind, fields = decode_msg(header["msg"])
+
+        # Headers of a width-switch countdown do not count in the rotation
+        counted = not (kind == "WIDTH_SWITCH" or self.countdown)
         if kind == "WIDTH_SWITCH":
             self.countdown = fields["arg"]
         if kind == "RETRY":
@@ -382,7 +385,7 @@ class WireChecker:
             self.since_credit[cls] = 0
         for cls in range(self.classes):
             if cls in self.since_credit:
-                if not (kind == "CREDIT" and fields["cls"] == cls):
+                if counted and not (kind == "CREDIT" and fields["cls"] == cls):
                     self.since_credit[cls] += 1
                 if self.rotation_check and self.countdown == 0 and self.since_credit[cls] > ROTATION_SPAN:
                     self.error(f"wire flit {record.index}: no CREDIT of class {cls} in {ROTATION_SPAN} flits")
@@ -858,3 +861,182 @@ class LaneWords:
                 out[lane] = plain[lane] ^ mask
         self.wcount = (self.wcount + 1) % 32
         return out
+
+
+# ============================================================================
+# Width changes of one direction
+# ============================================================================
+
+COUNTDOWN_START = 31
+SWITCH_WCOUNT_ALIGN = 8
+
+
+class WidthMonitor:
+    """Predicts widths and SWITCH_SEQ of one direction and checks the countdown.
+
+    The sender's WIDTH_REQ names the width, the far end's WIDTH_GRANT must
+    answer it, the countdown runs 31 down to 1 over consecutive wire flits
+    with at most one RETRY in place of a count, and the switch flit starts at
+    a wire-word count that is a multiple of 8. The sender records the SEQ of
+    the switch flit, and the receiver that of the first trusted flit from the
+    switch flit on.
+    """
+
+    def __init__(self, name, tap):
+        self.name = name
+        self.tap = tap
+        self.errors = []
+        self.requested = 0
+        self.granted = 0
+        self.count = None
+        self.retries = 0
+        self.switch_index = None
+        self.switches = []
+        self.tx_switch = None
+        self.rx_switch = None
+        self.rx_switch_pending = False
+        self.countdowns = []
+        self.abandoned = 0
+        self.retry_in_countdown = 0
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
+    @property
+    def width(self):
+        return self.tap.width
+
+    def epoch(self, live):
+        if self.count is not None:
+            self.abandoned += 1
+        self.count = None
+        self.switch_index = None
+        self.rx_switch_pending = False
+        if not live:
+            self.tx_switch = self.rx_switch = None
+
+    def grant(self, width):
+        """A trusted WIDTH_GRANT from the far end."""
+        self.granted = width
+
+    def flit(self, record):
+        kind, fields = decode_msg(record.flit & 0x7FF)
+        trusted = not (record.corrupted and record.outcome.crc_fail)
+        if kind == "WIDTH_REQ":
+            self.requested = fields["arg"]
+        if self.count is not None:
+            self.count -= 1
+            if kind == "RETRY":
+                self.retries += 1
+                self.retry_in_countdown += 1
+                if self.retries > 1:
+                    self.error(f"wire flit {record.index}: second RETRY in one countdown")
+            elif kind != "WIDTH_SWITCH" or fields["arg"] != self.count:
+                self.error(f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due")
+            if self.count == 1:
+                self.switch_index = record.index + 1
+                self.count = None
+        elif kind == "WIDTH_SWITCH":
+            if fields["arg"] != COUNTDOWN_START:
+                self.error(f"wire flit {record.index}: countdown starts at {fields['arg']}")
+            if self.granted != self.requested or not self.requested:
+                self.error(f"wire flit {record.index}: countdown for width code {self.requested} "
+                           f"with grant {self.granted}")
+            self.count = fields["arg"]
+            self.retries = 0
+            self.countdowns.append(record.index)
+            if self.count == 1:
+                self.switch_index = record.index + 1
+                self.count = None
+        if record.index == self.switch_index:
+            self.switch_index = None
+            switch = self.tap.switches[-1] if self.tap.switches else None
+            if switch is None or switch["index"] != record.index:
+                self.error(f"wire flit {record.index}: the channel did not switch width here")
+            else:
+                if switch["wcount"] is not None and switch["wcount"] % SWITCH_WCOUNT_ALIGN:
+                    self.error(f"wire flit {record.index}: switch flit starts at wire-word count "
+                               f"{switch['wcount']}")
+                expected_code = {2: 1, 4: 2, 8: 3, 16: 4}.get(record.width, 0)
+                if expected_code != self.requested:
+                    self.error(f"wire flit {record.index}: switch to x{record.width}, requested code "
+                               f"{self.requested}")
+            self.switches.append(record.index)
+            self.tx_switch = record.seq
+            self.rx_switch_pending = True
+        if self.rx_switch_pending and trusted:
+            self.rx_switch = record.seq
+            self.rx_switch_pending = False
+
+
+# ============================================================================
+# Idle handshake of both directions
+# ============================================================================
+
+
+class IdleMonitor:
+    """Idle handshake rules on the wire of both directions.
+
+    IDLE_REQ and IDLE_ACK ride on null flits only. A requester sends no new
+    data flit from its IDLE_REQ until an IDLE_NAK is on the far wire or its
+    lanes train again, and a responder none from its IDLE_ACK until it
+    trains again. Each trusted IDLE_REQ draws at most one IDLE_NAK.
+    """
+
+    def __init__(self, checkers):
+        self.checkers = checkers
+        self.errors = []
+        self.new_count = {name: 0 for name in checkers}
+        self.holding = {name: None for name in checkers}
+        self.requests = {name: 0 for name in checkers}
+        self.trusted_requests = {name: 0 for name in checkers}
+        self.acks = {name: 0 for name in checkers}
+        self.naks = {name: 0 for name in checkers}
+        self.log = []
+
+    @staticmethod
+    def far(name):
+        return "b" if name == "a" else "a"
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(text)
+
+    def epoch(self, name):
+        self.holding[name] = None
+
+    def listener(self, name):
+        def heard(record):
+            self.flit(name, record)
+        return heard
+
+    def flit(self, name, record):
+        kind, _ = decode_msg(record.flit & 0x7FF)
+        checker = self.checkers[name]
+        new = checker.new_count != self.new_count[name]
+        self.new_count[name] = checker.new_count
+        trusted = not (record.corrupted and record.outcome.crc_fail)
+        if kind in ("IDLE_REQ", "IDLE_ACK", "IDLE_NAK"):
+            self.log.append((record.first_cycle, name, kind, record.index, trusted))
+        if kind in ("IDLE_REQ", "IDLE_ACK") and record.data:
+            self.error(f"{name}: wire flit {record.index} carries {kind} on a data flit")
+        if new and self.holding[name] is not None:
+            self.error(f"{name}: new data flit SEQ {record.seq} (wire flit {record.index}) after its "
+                       f"{self.holding[name]}")
+        if kind == "IDLE_REQ":
+            self.requests[name] += 1
+            self.trusted_requests[name] += int(trusted)
+            if self.holding[name] is None:
+                self.holding[name] = f"IDLE_REQ at wire flit {record.index}"
+        elif kind == "IDLE_ACK":
+            self.acks[name] += 1
+            self.holding[name] = f"IDLE_ACK at wire flit {record.index}"
+        elif kind == "IDLE_NAK":
+            self.naks[name] += 1
+            if self.naks[name] > self.trusted_requests[self.far(name)]:
+                self.error(f"{name}: IDLE_NAK number {self.naks[name]} answers only "
+                           f"{self.trusted_requests[self.far(name)]} trusted IDLE_REQ")
+            far = self.far(name)
+            if self.holding[far] is not None and self.holding[far].startswith("IDLE_REQ"):
+                self.holding[far] = None

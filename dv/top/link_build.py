@@ -86,8 +86,8 @@ def build(lanes=16, depth_a=256, depth_b=256, classes=4):
     return simulator, folder
 
 
-def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extra_env=None):
-    """Run one cocotb test of test_link against the shared build."""
+def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extra_env=None, module="link_tests"):
+    """Run one cocotb test of a test module against the shared build."""
     simulator, folder = build(lanes, depth_a, depth_b, classes)
     seed = int(os.environ.get("JJ_SEED", seed or DEFAULT_SEED))
     tag = "".join(f"-{value}" for key, value in sorted((extra_env or {}).items()) if key != "JJ_RESULTS_DIR")
@@ -103,7 +103,7 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
     results_file = folder / f"{testcase}{tag}-{seed}.xml"
     try:
         results = simulator.test(
-            test_module="link_tests",
+            test_module=module,
             hdl_toplevel=TOPLEVEL,
             build_dir=folder,
             test_dir=folder,

@@ -1,0 +1,338 @@
+# ============================================================================
+# width_tests.py : Top-level cocotb tests of width changes
+# ============================================================================
+
+import os
+
+import cocotb
+
+from jj_channel import UNCORRECTABLE
+from jj_link_model import COUNTDOWN_START
+from link_env import INT_ERRORS
+from link_power import (ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
+                        lane_mask, power_link_up)
+
+WIDTHS = (2, 4, 8, 16)
+
+
+def option(name, default):
+    return type(default)(os.environ.get(name, default))
+
+
+def widths_of(env):
+    return [width for width in WIDTHS if width <= env.lanes]
+
+
+async def light_traffic(env, names, until, gap=(40, 200)):
+    """Single packets at random intervals until until() holds."""
+    while not until():
+        for name in names:
+            if env.rng.random() < 0.6:
+                env.offer(name, 1)
+        await env.cycles(env.rng.randint(*gap))
+
+
+async def change(env, name, width, limit=20000):
+    """Write SW_WIDTH at end name, wait for the switch and check both ends."""
+    switches = len(env.widths[name].switches)
+    await env.set_ctrl(name, width=width)
+    await env.wait_width(name, width, limit)
+    if env.widths[name].width != width or len(env.widths[name].switches) != switches + 1:
+        env.errors.append(f"end {name}: {len(env.widths[name].switches) - switches} switch flits for "
+                          f"one change to x{width}")
+    await env.check_width(name)
+
+
+async def finish_width(env, allowed=ALLOWED_WIDTH, exact=True):
+    await env.drain(limit=200000, quiet=6000)
+    await env.settle()
+    await env.check_counters(exact)
+    await env.check_interrupts(allowed)
+    for name in "ab":
+        await env.check_width(name)
+    env.finish()
+
+
+# ============================================================================
+# Random steps under load
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_random(dut):
+    """Random SW_WIDTH steps at both ends independently, full or light load."""
+    load = option("JJ_LOAD", "full")
+    steps = option("JJ_STEPS", 6)
+    env = PowerEnv(dut, beat_mode="full" if load == "full" else "packet", release_delay=(0, 16))
+    await power_link_up(env)
+    if load == "full":
+        env.offer("a", option("JJ_PACKETS", 400))
+        env.offer("b", option("JJ_PACKETS", 400) // 2)
+    done = []
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done)) if load == "light" else None
+    target = {name: env.lanes for name in "ab"}
+    for step in range(steps):
+        movers = env.rng.choice(["a", "b", "ab"])
+        for name in movers:
+            choices = [width for width in widths_of(env) if width != target[name]]
+            target[name] = env.rng.choice(choices)
+            await env.set_ctrl(name, width=target[name])
+        dut._log.info("step %d: targets %s", step, target)
+        for name in movers:
+            await env.wait_width(name, target[name], limit=30000)
+            await env.check_width(name)
+        await env.cycles(env.rng.randint(100, 600))
+    done.append(True)
+    if traffic is not None:
+        await traffic
+    for name in "ab":
+        if env.widths[name].switches:
+            await env.require_interrupts(name, INT_WIDTH_CHANGE)
+            await env.require_interrupts(env.far(name), INT_WIDTH_CHANGE)
+    await finish_width(env)
+    dut._log.info("switches %s", {name: len(env.widths[name].switches) for name in "ab"})
+
+
+# ============================================================================
+# Width change against retries
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_during_goback(dut):
+    """WIDTH_REQ sent while a go-back walk runs at the same transmitter."""
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64], release_delay=(0, 8))
+    await power_link_up(env)
+    env.offer("a", 600)
+    env.offer("b", 60)
+    await env.cycles(300)
+
+    # Stall b's RX stream so that a's window fills, then lose five flits in
+    # a row so that the walk resends most of the window
+    env.rx_stall["b"] = True
+    checker = env.checkers["a"]
+    first = (checker.next_new + 40) % 1024
+    env.plans["a"].forced_seq = {(first + index) % 1024: 1 for index in range(5)}
+    replayed = checker.tx.replayed
+    marks = {"replays": [], "request": None}
+
+    def mark(record, kind, fields):
+        if record.data and checker.tx.replayed != mark.replayed:
+            marks["replays"].append(record.index)
+        mark.replayed = checker.tx.replayed
+        if kind == "WIDTH_REQ" and marks["request"] is None:
+            marks["request"] = record.index
+    mark.replayed = replayed
+    env.hooks["a"].append(mark)
+    limit = env.cycle + 60000
+    while checker.tx.replayed == replayed:
+        assert env.cycle < limit, "no go-back walk started"
+        await env.cycles(1)
+    await env.set_ctrl("a", width=8)
+    env.rx_stall["b"] = False
+    await env.wait_width("a", 8, limit=30000)
+    request, replays = marks["request"], marks["replays"]
+    dut._log.info("WIDTH_REQ at wire flit %s, replays from %d to %d", request, replays[0], replays[-1])
+    assert request is not None and replays[0] < request < replays[-1], \
+        f"WIDTH_REQ at wire flit {request} outside the walk ({replays[0]} to {replays[-1]})"
+    counters = await env.ends["a"].counters()
+    assert counters["GO_BACK"] >= 1, f"end a: {counters}"
+    await finish_width(env, ALLOWED_WIDTH | INT_ERRORS)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_selective_retry(dut):
+    """Selective RETRY requests that fall into a countdown (one may replace a count)."""
+    losses = option("JJ_LOSSES", 2)
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
+    await power_link_up(env)
+    env.offer("a", 500)
+    env.offer("b", 500)
+    await change(env, "a", 4)
+
+    # Losses in the reverse direction as a's countdown starts, so that a's
+    # receiver asks for them while a counts down
+    def arm(record, kind, fields):
+        if kind == "WIDTH_SWITCH" and fields["arg"] == COUNTDOWN_START:
+            base = env.checkers["b"].next_new
+            for index in range(losses):
+                env.plans["b"].forced_seq[(base + 2 + 3 * index) % 1024] = 1
+            env.hooks["a"].remove(arm)
+    env.hooks["a"].append(arm)
+    await change(env, "a", 2)
+    assert not env.hooks["a"], "the countdown never started"
+    dut._log.info("RETRY in countdown headers: %d", env.widths["a"].retry_in_countdown)
+    assert env.widths["a"].retry_in_countdown == 1, \
+        f"{env.widths['a'].retry_in_countdown} RETRY in place of a count, one expected"
+    await finish_width(env, ALLOWED_WIDTH | INT_ERRORS)
+
+
+# ============================================================================
+# Lost countdown headers and switch flit
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_countdown_loss(dut):
+    """Countdown headers or the switch flit fail their CRC (JJ_LOSS some, all, switch)."""
+    loss = option("JJ_LOSS", "some")
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
+    await power_link_up(env)
+    env.offer("a", 300)
+    env.offer("b", 100)
+    await env.cycles(200)
+    lost = set(env.rng.sample(range(2, COUNTDOWN_START + 1), 20)) if loss == "some" else set()
+    switch = {}
+
+    def rule(index, header):
+        message = header & 0x7FF
+        if not message & 0x600 and (message >> 5) & 0xF == 4:
+            count = message & 0x1F
+            switch["index"] = index + count
+            if loss == "all" or count in lost:
+                return UNCORRECTABLE
+        if loss == "switch" and index == switch.get("index"):
+            return UNCORRECTABLE
+        return None
+    env.plans["a"].header_rule = rule
+    target = 4
+    await env.set_ctrl("a", width=target)
+    await env.wait_width("a", target, limit=60000)
+    env.plans["a"].header_rule = None
+    counters = await env.ends["b"].counters()
+    dut._log.info("end b after the change: %s", counters)
+    if loss == "all":
+        assert counters["RETRAINS"] >= 1, f"end b: no retrain with every countdown header lost, {counters}"
+        assert counters["LINK_DOWNS"] == 0, f"end b: link-down, {counters}"
+        allowed = ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN
+    else:
+        assert counters["RETRAINS"] == 0, f"end b: retrain although a countdown header was trusted, {counters}"
+        allowed = ALLOWED_WIDTH | INT_ERRORS
+    await env.drain(limit=200000, quiet=8000)
+    await env.settle()
+
+    # With every count lost, b reads the flits after the switch at the old
+    # width, and the channel model cannot predict those failures
+    await env.check_counters(exact=loss != "all")
+    await env.check_interrupts(allowed)
+    for name in "ab":
+        await env.check_width(name)
+    env.finish()
+
+
+# ============================================================================
+# Returning lanes
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_returning_skew(dut):
+    """Returning lanes with their own skew and bit offset."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
+    for name in "ab":
+        env.directions[name].set_skew([(env.rng.randint(0, 8), env.rng.randrange(128)) for _ in range(env.lanes)])
+    await power_link_up(env)
+    env.offer("a", 300)
+    env.offer("b", 300)
+    narrow = max(2, env.lanes // 4)
+    await change(env, "a", narrow)
+    await change(env, "b", 2)
+    for name in "ab":
+        direction = env.directions[name]
+        direction.lock_cycles = env.rng.randint(50, 400)
+        direction.return_skews = {lane: (env.rng.randint(0, 8), env.rng.randrange(128))
+                                     for lane in range(env.lanes)}
+    await env.set_ctrl("a", width=env.lanes)
+    await env.set_ctrl("b", width=env.lanes)
+    await env.wait_width("a", env.lanes, limit=30000)
+    await env.wait_width("b", env.lanes, limit=30000)
+    dut._log.info("returning skews a %s, b %s", env.directions["a"].skew_values, env.directions["b"].skew_values)
+    await finish_width(env)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_lane_never_up(dut):
+    """A returning lane that never locks: WIDTH_FAIL, old width kept, traffic goes on."""
+    timeout = 6000
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
+    await power_link_up(env)
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", timeout)
+    env.offer("a", 300)
+    env.offer("b", 100)
+    old = env.lanes // 2
+    await change(env, "a", old)
+    dead = env.rng.randrange(old, env.lanes)
+    env.directions["a"].hold_lane(dead)
+    await env.set_ctrl("a", width=env.lanes)
+    start = env.cycle
+    while not (await env.interrupts("a")) & INT_WIDTH_FAIL:
+        assert env.cycle - start < 4 * timeout, "no WIDTH_FAIL at end a"
+        await env.cycles(100)
+    dut._log.info("WIDTH_FAIL after %d cycles with lane %d held down", env.cycle - start, dead)
+    await env.set_ctrl("a", width=old)
+    await env.wait_width("a", old, limit=4 * timeout)
+
+    # b drops the returning lanes again within its own TRAIN_TIMEOUT
+    await env.cycles(timeout + 500)
+    rx_lanes = int(env.ends["b"].sig["phy_rx_lane_en"].value)
+    assert rx_lanes == lane_mask(old), f"end b: phy_rx_lane_en {rx_lanes:#x} after the abandoned widening"
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
+    env.directions["a"].hold_lane(dead, False)
+    await finish_width(env, ALLOWED_WIDTH | INT_WIDTH_FAIL)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_lane_down_countdown(dut):
+    """An active lane drops during the countdown: the change is abandoned and runs again."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
+    await power_link_up(env)
+    env.offer("a", 300)
+    env.offer("b", 100)
+    await env.cycles(200)
+    lane = env.rng.randrange(4)
+
+    def drop(record, kind, fields):
+        if kind == "WIDTH_SWITCH" and fields["arg"] == 20:
+            env.directions["a"].lane_down(lane, 300)
+            env.hooks["a"].remove(drop)
+    env.hooks["a"].append(drop)
+    await env.set_ctrl("a", width=4)
+    await env.wait_width("a", 4, limit=80000)
+    assert not env.hooks["a"], "the countdown never reached 20"
+    counters = await env.ends["b"].counters()
+    assert counters["RETRAINS"] >= 1 and counters["LINK_DOWNS"] == 0, f"end b: {counters}"
+    assert env.widths["a"].abandoned >= 1, "the countdown was not cut by the retrain"
+    await finish_width(env, ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN, exact=False)
+
+
+# ============================================================================
+# Automatic width
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_auto(dut):
+    """AUTO_WIDTH steps down when idle and up under full load, one step at a time."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
+    await power_link_up(env)
+    for name in "ab":
+        await env.set_ctrl(name, auto=True)
+    await env.wait_width("a", 2, limit=12 * 1024)
+    await env.wait_width("b", 2, limit=12 * 1024)
+    env.offer("a", option("JJ_PACKETS", 1500), length=16)
+    await env.wait_width("a", env.lanes, limit=16 * 1024)
+    status = await env.status("b")
+    assert status["tx_width"] == 2, f"end b stepped up without load: {status}"
+    for name in "ab":
+        history = [env.directions[name].tap.switches[index]["width"]
+                   for index in range(len(env.directions[name].tap.switches))]
+        steps = list(zip([env.lanes] + history, history))
+        dut._log.info("end %s widths %s", name, history)
+        assert all(max(old, new) == 2 * min(old, new) for old, new in steps), f"end {name}: steps {steps}"
+    for name in "ab":
+        await env.set_ctrl(name, auto=False)
+    await finish_width(env)
+
