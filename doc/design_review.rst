@@ -19,18 +19,18 @@ R1   The transaction layer pauses inside a 4 KiB     High      The all-zero desc
      packet would be misframed. There was no pad
      code.
 R2   A class runs out of credits, both replay        High      IDLE_NAK while a credit return is unsent.     Message model variant link_power_credit.
-     buffers are empty and the link enters idle.               The closing flits span a full credit          Top-level idle tests with an exhausted class
-     The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   and a late release, and with the last
-     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   closing flit corrupted, not built yet,
-     wakes the link. A CREDIT lost in the last                 sent first after the wake.                    because idle is not built.
+     buffers are empty and the link enters idle.               The closing flits span a full credit          Top-level tests idle_wake with the credit
+     The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   wake (class 0 exhausted, late release) and
+     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   idle_model_case with model_idle_ack_lost.
+     wakes the link. A CREDIT lost in the last                 sent first after the wake.
      flits before sleep hangs the link the same
      way.
 R3   Widening from x8 to x16 with a returning lane   High      Training words carry the wire-word count      Lane receive unit tests
      3 words late. Training words placed only at               modulo 32, which places a returning lane      offsets_and_skew_at_every_width and
-     flit boundaries fit every odd skew, so the                within the 8-word skew range at every width.  lanes_train_under_traffic. Top-level test
-     lane can be placed wrongly and every flit                                                               skew_offsets at bring-up. Top-level widening
-     after the switch is misframed.                                                                          tests not built yet, because width changes
-                                                                                                             are not built.
+     flit boundaries fit every odd skew, so the                within the 8-word skew range at every width.  lanes_train_under_traffic. Top-level tests
+     lane can be placed wrongly and every flit                                                               skew_offsets at bring-up and
+     after the switch is misframed.                                                                          width_returning_skew, with returning lanes
+                                                                                                             of their own skew and bit offset.
 R4   The RX stream holds ready low for microseconds  Medium    No transmitter ack timer. The next header     RX checker unit tests long_stall and
      and the ACK stops. A transmitter ack timer                repairs a lost ACK, the receiver's hole       stall_with_errors. Retry controller unit
      would replay the whole window again and again,            timer a lost request or retransmission, and   test ack_stall. Top-level test rx_stall,
@@ -38,10 +38,10 @@ R4   The RX stream holds ready low for microseconds  Medium    No transmitter ac
      full power.                                               walk skips entries freed while it runs.       go-back.
 R5   A countdown of 7 to 0 stamped by the flit       High      ACK and MSG are stamped in lane transmit, so  Message scheduler unit test
      builder. At x16 only three counts are checked             countdown headers are consecutive wire        width_switch_countdown. Message model
-     before the switch flit reaches the destriper,             flits. The countdown runs from 31, which      variant link_width. Top-level width tests
-     and null flits between countdown headers break            leaves at least eight checked headers at      with corrupted countdown headers not built
-     the count, so the receiver switches at the                x16. A missed switch retrains onto the width  yet, because width changes are not built.
-     wrong flit.                                               in the training words.
+     before the switch flit reaches the destriper,             flits. The countdown runs from 31, which      variant link_width. Top-level test
+     and null flits between countdown headers break            leaves at least eight checked headers at      width_countdown_loss, with some, every and
+     the count, so the receiver switches at the                x16. A missed switch retrains onto the width  the switch flit lost, and
+     wrong flit.                                               in the training words.                        width_selective_retry.
 R6   At a 400 ns round trip a hole holds the window  High      Error targets are measured over the package   RX checker unit test
      base for about two round trips, so the                    channel of 8 cycles each way. The first       hole_repeat_then_go_back. Top-level test
      256-flit window stalls and goodput falls to               timeout of a hole repeats its selective       lossy (long run). Error-rate runs at the
@@ -56,9 +56,9 @@ R7   Credits of 64 bytes returned modulo 256 allow   High      CREDIT carries th
                                                                                                              model variants link_credit, link_min_credit,
                                                                                                              below_min_credit and above_max_credit.
 R8   At x2 and 5% load a data flit comes every 21    Medium    Load is measured against the x16 ceiling.     Registers unit test counters for the
-     cycles, and one enable per three-stage engine             Every engine stage has its own enable, the    activity counters. Power run at x2 and 5%
-     is active in 14% of cycles, above the 12%                 SRAM figure is the access enable, and         load not built yet.
-     target.                                                   activity counters expose them all.
+     cycles, and one enable per three-stage engine             Every engine stage has its own enable, the    activity counters. make measure
+     is active in 14% of cycles, above the 12%                 SRAM figure is the access enable, and         (measure_power) at x2 and 5% load, every
+     target.                                                   activity counters expose them all.            stage and bank enable.
 R9   Even and odd reorder halves of four banks each  Medium    Reorder halves use banks of 64 rows (32       make synth, unit by unit at the default
      used 64 macros at half fill, and the block is             macros at DEPTH 256) and the replay buffer    build. make pnr not built yet.
      near 200,000 cells even in the smallest build.            DEPTH/64 banks. The small build is laid out
@@ -90,9 +90,10 @@ S3   One end is reset while the other has taken      High      tx_tsop marks pac
      end.
 S4   A sends IDLE_REQ with an empty replay buffer,   High      New data flits are held at the requester      Message model variants link_power,
      then a data flit before the answer. B has                 from IDLE_REQ until the answer and at the     plan_idle_hold and plan_cross_nak. Top-level
-     already answered and gone to sleep, the flit              responder from IDLE_ACK. Each end confirms    idle test with data offered during the
-     is lost, and both ends sleep with it                      an empty replay buffer before it sleeps, and  handshake not built yet, because idle is not
-     unacknowledged while nothing wakes the link.              held data wakes the link.                     built.
+     already answered and gone to sleep, the flit              responder from IDLE_ACK. Each end confirms    test idle_model_case with
+     is lost, and both ends sleep with it                      an empty replay buffer before it sleeps, and  model_idle_data_after_request,
+     unacknowledged while nothing wakes the link.              held data wakes the link.                     model_idle_answer_data and
+                                                                                                             model_idle_cross_refused.
 S5   A's transaction layer holds packets worth 600   High      The held count per class survives a           Credit manager unit test
      of 1,020 credits when B alone is reset. At                link-down, and the returned count starts at   held_credits_survive_link_down. Message
      link-up A grants all 1,020 although only 420              the advertised total less the held count. A   model variants link_restart and
@@ -102,9 +103,8 @@ S5   A's transaction layer holds packets worth 600   High      The held count pe
 S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder repeats IDLE_ACK and sleeps     Power manager unit test answers_init_done.
      stays awake, A's health timer retrains on                 only after the requester's lanes go quiet.    Message model variants link_power,
      lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           plan_idle_answer, plan_answer_hold and
-     A's training timeout takes the link down and              RETRY_TIMEOUT until answered, and a retrain   plan_ctrl_repeat. Top-level idle test with a
-     loses A's accepted packets.                               raises phy_wake_req.                          corrupted IDLE_ACK not built yet, because
-                                                                                                             idle is not built.
+     A's training timeout takes the link down and              RETRY_TIMEOUT until answered, and a retrain   plan_ctrl_repeat. Top-level test
+     loses A's accepted packets.                               raises phy_wake_req.                          idle_model_case with model_idle_ack_lost.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review
@@ -115,4 +115,4 @@ A receiver that tracks one hole at a time, with go-back-N on any second loss, ca
 3 Status
 ========
 
-A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. Width changes and low-power idle are not built yet (Juja-DLL Interface Specification, section 15), so rows R2, R3, R5, S4 and S6 are covered by unit tests and the message model alone. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.
+A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. The top-level width and idle tests named in rows R2, R3, R5, S4 and S6 and the power run of row R8 are written against the Juja-DLL Interface Specification, sections 8, 9 and 11.7. Their results on the merged design are given in the README, and a test that fails there stays in the suite as an expected failure with its reason. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.

@@ -108,13 +108,41 @@ core_reset_one_end         Core reset of one end after bring-up, far end taken d
 starved_class              A blocked class behind a complete packet of another (S1)      Written
 forced_losses              Forced bursts of five losses, with a resent flit and a go-    Written
                            back request lost again (S2)
-width                      Every width step under full and light load, with skewed       Not built yet
-                           returning lanes and corrupted countdown headers, and the
-                           longest TX stream stall measured (R3, R5)
-idle                       Idle entry and exit with an exhausted class released late, a  Not built yet
-                           corrupted last closing flit, data offered during the
-                           handshake, a corrupted IDLE_ACK and crossing requests (R2,
-                           S4, S6)
+width_random               SW_WIDTH steps of both ends, each direction on its own,       Written
+                           under full and light load, checking TX_WIDTH, RX_WIDTH,
+                           lane enables, SWITCH_SEQ at both ends and the countdown
+                           on the wire. Long runs at LANES 16, 8 and 4.
+width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written
+                           window (C4)
+width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written
+                           so that one RETRY replaces one countdown header and the
+                           other waits
+width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written
+                           (retrain onto the new width) and the switch flit lost (R5)
+width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written
+                           offset and lock time (R3)
+width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written
+                           width kept and the far receiver dropping the lane again
+width_lane_down_countdown  An active lane lost during the countdown, the change          Written
+                           abandoned by the retrain and run again
+width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
+                           and up again under full load
+idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
+                           TX beat, tx_wake, a late credit release with class 0
+                           exhausted, phy_wake_det or RETRAIN_REQ (R2). In SLEEP both
+                           ends have every lane off, N = U and nothing missing.
+idle_model_case            The idle findings of the protocol models replayed from        Written
+                           dv/tests/cases: data offered behind IDLE_REQ and before
+                           IDLE_ACK (S4), a lost IDLE_ACK (S6) and crossing requests
+                           with one refused
+idle_nak                   IDLE_NAK while the far end streams, a new request after       Written
+                           IDLE_TIME, then sleep
+idle_retry_cross           IDLE_REQ crossing a retry request for a lost flit (C5)        Written
+idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENTRY       Written
+                           while the far end sleeps
+idle_core_reset            Core reset of one end while the other sleeps                  Written
+idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written
+                           a link-down
 retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
                            state kept
 register_sweep             Every mapped address of both ends read in the running link,   Written, without
@@ -122,7 +150,7 @@ register_sweep             Every mapped address of both ends read in the running
                            clamped, unmapped reads zero, traffic afterwards              set conflicts
 =========================  ============================================================  ==================
 
-The width and idle tests wait for those features (Juja-DLL Interface Specification, section 15). The register rules are checked on the register block alone by the registers unit test.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
@@ -136,13 +164,13 @@ C2   The only ACK-carrying flit is lost while the  rx_stall, with the last heade
 C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence   Unit test only
      retry                                         1023. The retry controller unit test
                                                    selective_wrap covers the transmitter.
-C4   A width change is requested while a go-back   width, with a forced go-back              Not built yet
+C4   A width change is requested while a go-back   width_during_goback                       Written
      walk runs
-C5   One end requests idle as the other asks for   idle, with a loss forced just before      Not built yet
-     a retry                                       IDLE_REQ
+C5   One end requests idle as the other asks for   idle_retry_cross, with the far end's      Written
+     a retry                                       last data flit lost as IDLE_REQ leaves
 ===  ============================================  ========================================  =============
 
-Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases, and no test reads them yet.
+Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases. The idle findings are read by idle_model_case, which turns their events into stimulus (the end that requests, the message that is corrupted, where a packet is offered) and idle_nak, which checks the expectation of model_idle_repeat_early. The other findings are not read by any test yet.
 
 4 Cover points
 ==============
@@ -180,22 +208,27 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. The latency and goodput figures are measured by the top-level tests measure_latency and measure_goodput and printed by a script in dv/top, and no make target calls them yet.
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. make measure runs the tests measure_latency and measure_goodput of dv/top/link_tests.py and the tests of dv/top/measure_tests.py, and prints every figure.
 
 ===============  ====================================  ==========================  ==================
 Make target      Target                                Limit                       Status
 ===============  ====================================  ==========================  ==================
-measure-latency  TX latency, x16, no gap pending       At most 12 cycles           Test written
-measure-latency  RX latency, x16, no gap pending       At most 16 cycles           Test written
-measure-goodput  Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Test written
+measure          TX latency, x16, no gap pending       At most 12 cycles           Built
+measure          RX latency, x16, no gap pending       At most 16 cycles           Built
+measure          Error-free goodput, x16, 64 bytes to  At least 98% of 240/256     Built
                  4 KiB, RX never stalls
 measure-errors   Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Not built yet
 measure-errors   Flits sent per bad flit               Under 1.3                   Not built yet
 measure-errors   Goodput at a 400 ns round trip        Reported as a stated limit  Not built yet
-measure-power    FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Not built yet
-                 5% load
-measure-width    TX stream stall during a width        At most 48 cycles           Not built yet
-                 change under full load
+measure          TX stream stall during a width        At most 48 cycles           Built
+                 change under full load, every
+                 single step and direct jumps
+measure          TX and RX latency at the new width    At most 12 and 16 cycles    Built
+                 after a narrowing and a widening
+measure          FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Built
+                 5% load, every stage and bank
+measure          Share of cycles in SLEEP and wake     Reported, no limit          Built
+                 time at light load with IDLE_EN
 ===============  ====================================  ==========================  ==================
 
 6 Runs

@@ -14,7 +14,7 @@ from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_EN
                         INT_RETRAIN, STATE_IDLE_ENTRY, STATE_SLEEP, PowerEnv, load_case, power_link_up)
 
 IDLE_TIME = 300
-SLEEP_LIMIT = 20000
+SLEEP_LIMIT = 5000
 WAKE_EVENTS = ("beat", "tx_wake", "credit", "wake_det", "retrain_req")
 
 
@@ -36,7 +36,7 @@ async def sleep_both(env, limit=SLEEP_LIMIT):
         await env.require_interrupts(name, INT_IDLE_ENTER)
 
 
-async def wake_both(env, limit=40000):
+async def wake_both(env, limit=6000):
     cycles = await env.wait_states((STATE_ACTIVE,), limit, poll=10)
     for name in "ab":
         await env.require_interrupts(name, INT_IDLE_EXIT)
@@ -44,7 +44,7 @@ async def wake_both(env, limit=40000):
 
 
 async def finish_idle(env, allowed=ALLOWED_IDLE, exact=True):
-    await env.drain(limit=200000, quiet=8000)
+    await env.drain(limit=60000, quiet=4000)
     await env.settle()
     await env.check_counters(exact)
     await env.check_interrupts(allowed)
@@ -239,13 +239,13 @@ async def idle_model_case(dut):
     if offers:
         start = env.cycle
         while not all([(await env.interrupts(name)) & INT_IDLE_ENTER for name in "ab"]):
-            assert env.cycle - start < SLEEP_LIMIT + 10000, "IDLE_ENTER not raised at both ends"
+            assert env.cycle - start < SLEEP_LIMIT + 3000, "IDLE_ENTER not raised at both ends"
             env.check()
             await env.cycles(50)
         await env.drain(limit=60000)
         await wake_both(env)
     else:
-        await sleep_both(env, limit=SLEEP_LIMIT + 10000)
+        await sleep_both(env, limit=SLEEP_LIMIT + 3000)
     if len(requesters) == 2:
         requests = [entry for entry in env.idle.log if entry[2] == "IDLE_REQ"]
         first = {name: next(entry[0] for entry in requests if entry[1] == name) for name in "ab"}
@@ -300,7 +300,7 @@ async def idle_retry_cross(dut):
         env.plans["b"].forced_seq[env.checkers["b"].next_new] = 1
         env.offer("b", 1)
     once(env, "a", "IDLE_REQ", lose)
-    await sleep_both(env, limit=SLEEP_LIMIT + 10000)
+    await sleep_both(env, limit=SLEEP_LIMIT + 3000)
     log = env.idle.log
     assert any(entry[1] == "b" and entry[2] == "IDLE_NAK" for entry in log), f"no IDLE_NAK: {log[:8]}"
     assert env.checkers["a"].tx.retry_req >= 1, "end a sent no RETRY"
@@ -371,12 +371,12 @@ async def idle_core_reset(dut):
     env.ctrl["a"] = CTRL_LINK_EN | (CODE_OF_WIDTH[env.lanes] << 8)
     await env.cycles(2000)
     env.offer("b", 2)
-    await env.wait_active(limit=80000)
+    await env.wait_active(limit=20000)
     downs = await env.ends["b"].read("LINK_DOWNS")
     assert downs >= 1, f"end b: LINK_DOWNS {downs} after waking to a reset far end"
     env.offer("a", 20)
     env.offer("b", 20)
-    await env.drain(limit=200000)
+    await env.drain(limit=60000)
     await env.settle()
     env.finish()
     dut._log.info("lost %s", {name: env.boards[name].lost for name in "ab"})
@@ -385,7 +385,7 @@ async def idle_core_reset(dut):
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def idle_wake_timeout(dut):
     """A lane that stays dark makes the wake training time out: a link-down."""
-    timeout = 8000
+    timeout = 3000
     env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20), exact_beats=False)
     await power_link_up(env)
     for name in "ab":
@@ -402,10 +402,10 @@ async def idle_wake_timeout(dut):
     env.directions["a"].hold_lane(0, False)
     for name in "ab":
         await env.set_ctrl(name, idle=False)
-    await env.wait_active(limit=80000)
+    await env.wait_active(limit=20000)
     env.offer("a", 20)
     env.offer("b", 20)
-    await env.drain(limit=200000)
+    await env.drain(limit=60000)
     await env.settle()
     env.finish()
 

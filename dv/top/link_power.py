@@ -135,7 +135,7 @@ class PowerEnv(LinkEnv):
         return {"state": value & 7, "tx_width": WIDTH_OF_CODE.get((value >> 4) & 7, 0),
                 "rx_width": WIDTH_OF_CODE.get((value >> 8) & 7, 0), "busy": (value >> 17) & 1}
 
-    async def wait_width(self, name, width, limit=20000):
+    async def wait_width(self, name, width, limit=6000):
         """Wait until end name sends at width and the far end receives at it."""
         start = self.cycle
         far = self.far(name)
@@ -174,7 +174,7 @@ class PowerEnv(LinkEnv):
                 self.errors.append(f"end {far}: RX_SWITCH {received}, expected {monitor.rx_switch}")
         self.check()
 
-    async def wait_states(self, states, limit=20000, names="ab", poll=20):
+    async def wait_states(self, states, limit=6000, names="ab", poll=20):
         """Wait until every named end is in one of states (codes)."""
         start = self.cycle
         while True:
@@ -187,7 +187,7 @@ class PowerEnv(LinkEnv):
             self.check()
             await self.cycles(poll)
 
-    async def wait_active_again(self, limit=40000):
+    async def wait_active_again(self, limit=8000):
         return await self.wait_states((STATE_ACTIVE,), limit)
 
     async def interrupts(self, name):

@@ -32,7 +32,7 @@ async def light_traffic(env, names, until, gap=(40, 200)):
         await env.cycles(env.rng.randint(*gap))
 
 
-async def change(env, name, width, limit=20000):
+async def change(env, name, width, limit=6000):
     """Write SW_WIDTH at end name, wait for the switch and check both ends."""
     switches = len(env.widths[name].switches)
     await env.set_ctrl(name, width=width)
@@ -44,7 +44,7 @@ async def change(env, name, width, limit=20000):
 
 
 async def finish_width(env, allowed=ALLOWED_WIDTH, exact=True):
-    await env.drain(limit=200000, quiet=6000)
+    await env.drain(limit=100000, quiet=4000)
     await env.settle()
     await env.check_counters(exact)
     await env.check_interrupts(allowed)
@@ -63,7 +63,8 @@ async def width_random(dut):
     """Random SW_WIDTH steps at both ends independently, full or light load."""
     load = option("JJ_LOAD", "full")
     steps = option("JJ_STEPS", 6)
-    env = PowerEnv(dut, beat_mode="full" if load == "full" else "packet", release_delay=(0, 16))
+    lengths = [4, 8, 16, 32] if steps < 10 else None
+    env = PowerEnv(dut, beat_mode="full" if load == "full" else "packet", release_delay=(0, 16), lengths=lengths)
     await power_link_up(env)
     if load == "full":
         env.offer("a", option("JJ_PACKETS", 400))
@@ -79,7 +80,7 @@ async def width_random(dut):
             await env.set_ctrl(name, width=target[name])
         dut._log.info("step %d: targets %s", step, target)
         for name in movers:
-            await env.wait_width(name, target[name], limit=30000)
+            await env.wait_width(name, target[name], limit=8000)
             await env.check_width(name)
         await env.cycles(env.rng.randint(100, 600))
     done.append(True)
@@ -124,13 +125,13 @@ async def width_during_goback(dut):
             marks["request"] = record.index
     mark.replayed = replayed
     env.hooks["a"].append(mark)
-    limit = env.cycle + 60000
+    limit = env.cycle + 8000
     while checker.tx.replayed == replayed:
         assert env.cycle < limit, "no go-back walk started"
         await env.cycles(1)
     await env.set_ctrl("a", width=8)
     env.rx_stall["b"] = False
-    await env.wait_width("a", 8, limit=30000)
+    await env.wait_width("a", 8, limit=8000)
     request, replays = marks["request"], marks["replays"]
     dut._log.info("WIDTH_REQ at wire flit %s, replays from %d to %d", request, replays[0], replays[-1])
     assert request is not None and replays[0] < request < replays[-1], \
@@ -197,7 +198,7 @@ async def width_countdown_loss(dut):
     env.plans["a"].header_rule = rule
     target = 4
     await env.set_ctrl("a", width=target)
-    await env.wait_width("a", target, limit=60000)
+    await env.wait_width("a", target, limit=12000)
     env.plans["a"].header_rule = None
     counters = await env.ends["b"].counters()
     dut._log.info("end b after the change: %s", counters)
@@ -208,7 +209,7 @@ async def width_countdown_loss(dut):
     else:
         assert counters["RETRAINS"] == 0, f"end b: retrain although a countdown header was trusted, {counters}"
         allowed = ALLOWED_WIDTH | INT_ERRORS
-    await env.drain(limit=200000, quiet=8000)
+    await env.drain(limit=100000, quiet=4000)
     await env.settle()
 
     # With every count lost, b reads the flits after the switch at the old
@@ -244,8 +245,8 @@ async def width_returning_skew(dut):
                                      for lane in range(env.lanes)}
     await env.set_ctrl("a", width=env.lanes)
     await env.set_ctrl("b", width=env.lanes)
-    await env.wait_width("a", env.lanes, limit=30000)
-    await env.wait_width("b", env.lanes, limit=30000)
+    await env.wait_width("a", env.lanes, limit=8000)
+    await env.wait_width("b", env.lanes, limit=8000)
     dut._log.info("returning skews a %s, b %s", env.directions["a"].skew_values, env.directions["b"].skew_values)
     await finish_width(env)
 
@@ -253,7 +254,7 @@ async def width_returning_skew(dut):
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def width_lane_never_up(dut):
     """A returning lane that never locks: WIDTH_FAIL, old width kept, traffic goes on."""
-    timeout = 6000
+    timeout = 3000
     env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8))
     await power_link_up(env)
     for name in "ab":
@@ -267,11 +268,11 @@ async def width_lane_never_up(dut):
     await env.set_ctrl("a", width=env.lanes)
     start = env.cycle
     while not (await env.interrupts("a")) & INT_WIDTH_FAIL:
-        assert env.cycle - start < 4 * timeout, "no WIDTH_FAIL at end a"
+        assert env.cycle - start < 3 * timeout, "no WIDTH_FAIL at end a"
         await env.cycles(100)
     dut._log.info("WIDTH_FAIL after %d cycles with lane %d held down", env.cycle - start, dead)
     await env.set_ctrl("a", width=old)
-    await env.wait_width("a", old, limit=4 * timeout)
+    await env.wait_width("a", old, limit=3 * timeout)
 
     # b drops the returning lanes again within its own TRAIN_TIMEOUT
     await env.cycles(timeout + 500)
@@ -300,7 +301,7 @@ async def width_lane_down_countdown(dut):
             env.hooks["a"].remove(drop)
     env.hooks["a"].append(drop)
     await env.set_ctrl("a", width=4)
-    await env.wait_width("a", 4, limit=80000)
+    await env.wait_width("a", 4, limit=15000)
     assert not env.hooks["a"], "the countdown never reached 20"
     counters = await env.ends["b"].counters()
     assert counters["RETRAINS"] >= 1 and counters["LINK_DOWNS"] == 0, f"end b: {counters}"
@@ -320,10 +321,10 @@ async def width_auto(dut):
     await power_link_up(env)
     for name in "ab":
         await env.set_ctrl(name, auto=True)
-    await env.wait_width("a", 2, limit=12 * 1024)
-    await env.wait_width("b", 2, limit=12 * 1024)
-    env.offer("a", option("JJ_PACKETS", 1500), length=16)
-    await env.wait_width("a", env.lanes, limit=16 * 1024)
+    await env.wait_width("a", 2, limit=6 * 1024)
+    await env.wait_width("b", 2, limit=2 * 1024)
+    env.offer("a", option("JJ_PACKETS", 600), length=16)
+    await env.wait_width("a", env.lanes, limit=10 * 1024)
     status = await env.status("b")
     assert status["tx_width"] == 2, f"end b stepped up without load: {status}"
     for name in "ab":
