@@ -11,8 +11,8 @@ import pytest
 import jj_ref_rs
 from jj_channel import (UNCORRECTABLE, WORD_BITS, WORD_MASK, Direction, ErrorPlan, decode, decode_codeword, flit_is_sealed,
                         header_fields, random_skews, scrambler_seed, scrambler_step, symbol_errors, syndromes,
-                        training_fields)
-from jj_link_model import CreditLedger, LaneWords, ModelEnd, PacketSource, Scoreboard, WireChecker
+                        training_fields, training_word, WireTap)
+from jj_link_model import CreditLedger, LaneWords, ModelEnd, PacketSource, Scoreboard, WidthMonitor, WireChecker
 from jj_channel import crc64 as channel_crc
 from jj_ref_crc import crc64 as bitwise_crc
 from jj_ref_crc import flit_crc, insert_crc
@@ -333,3 +333,95 @@ def test_model_link_exactly_once(case):
             assert checker.rx.corrected > 0
         if case == "lossy":
             assert checker.rx.crc_fail > 0 or name == "b"
+
+
+# ============================================================================
+# Width switch followed by the channel tap
+# ============================================================================
+
+
+class SwitchingSender:
+    """Training at x16, then flits with a countdown to a new width."""
+
+    def __init__(self, lanes, new_width, retry_at=None):
+        self.lanes = lanes
+        self.width = lanes
+        self.new_width = new_width
+        self.wcount = 0
+        self.scrambler = [scrambler_seed(lane) for lane in range(lanes)]
+        self.flits = deque()
+        self.words = []
+        self.seq = 0
+        self.switch_seq = None
+        messages = [0x400] * 10 + [(2 << 5) | {2: 1, 4: 2, 8: 3, 16: 4}[new_width]] + [0x400] * 3
+        self.messages = deque(messages)
+        self.retry_at = retry_at
+        self.count = None
+        self.training_left = 64
+
+    def _flit(self):
+        if self.count is None and not self.messages and (self.wcount + 31 * (16 // self.width)) % 8 == 0:
+            self.count = 31
+        if self.count is not None and self.count > 0:
+            message = (4 << 5) | self.count
+            if self.count == self.retry_at:
+                message = 0x200 | 3
+            self.count -= 1
+        elif self.count == 0:
+            self.width = self.new_width
+            self.switch_seq = self.seq
+            self.count = -1
+            message = 0x401
+        else:
+            message = self.messages.popleft() if self.messages else 0x402
+        header = (self.seq << 21) | (0x3FF << 11) | message
+        return seal(header, 0)
+
+    def step(self):
+        out = [0] * self.lanes
+        if self.training_left:
+            reseed = int(self.wcount % 8 == 7)
+            for lane in range(self.width):
+                out[lane] = training_word(lane, self.wcount, {2: 1, 4: 2, 8: 3, 16: 4}[self.width], 2, reseed, 0)
+                if reseed:
+                    self.scrambler[lane] = scrambler_seed(lane)
+            self.training_left -= 1
+        else:
+            if not self.words:
+                flit = self._flit()
+                chunks = [(flit >> (128 * k)) & WORD_MASK for k in range(16)]
+                self.words = [chunks[index * self.width:(index + 1) * self.width]
+                              for index in range(16 // self.width)]
+            plain = self.words.pop(0)
+            for lane in range(self.width):
+                mask, self.scrambler[lane] = scrambler_step(self.scrambler[lane])
+                out[lane] = plain[lane] ^ mask
+
+            # Returning lanes train up to the switch flit
+            if self.count is not None and self.count >= 0 and self.new_width > self.width:
+                reseed = int(self.wcount % 8 == 7)
+                for lane in range(self.width, self.new_width):
+                    out[lane] = training_word(lane, self.wcount, 4, 2, reseed, 0)
+                    if reseed:
+                        self.scrambler[lane] = scrambler_seed(lane)
+        self.wcount = (self.wcount + 1) % 32
+        return out
+
+
+@pytest.mark.parametrize("old, new, retry_at", [(16, 8, None), (16, 4, 17), (8, 16, None), (4, 2, 30)])
+def test_tap_follows_width_switch(old, new, retry_at):
+    lanes = 16
+    sender = SwitchingSender(lanes, new, retry_at)
+    sender.width = old
+    tap = WireTap(lanes, random.Random(1))
+    monitor = WidthMonitor("a->b", tap)
+    tap.listeners.append(monitor.flit)
+    monitor.grant({2: 1, 4: 2, 8: 3, 16: 4}[new])
+    for _ in range(3000):
+        words = sender.step()
+        tap.strobe(0, words, (1 << max(sender.width, new)) - 1)
+    assert not monitor.errors, monitor.errors
+    assert all(record.sealed for record in tap.flits), "a flit was read at the wrong width"
+    assert monitor.switches and tap.width == new
+    assert monitor.tx_switch == sender.switch_seq == monitor.rx_switch
+    assert monitor.retry_in_countdown == int(retry_at is not None)
