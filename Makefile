@@ -71,7 +71,7 @@ endif
 long:
 	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m long dv/top
 
-# Latency and goodput targets at x16
+# Latency, goodput, width-change, power and idle figures
 measure:
 	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 dv/top/measure_link.py
 

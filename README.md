@@ -42,7 +42,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang and Verible on the
 | `make test` | Unit and top-level cocotb tests through pytest, without the long runs |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests that must catch them |
 | `make long` | Longer top-level runs, not part of CI |
-| `make measure` | Latency and goodput targets at x16, not part of CI |
+| `make measure` | Latency and goodput at x16, TX stall in width changes, latency at a new width, engine and bank activity at x2 and 5% load, and idle figures, not part of CI |
 | `make model` | Protocol models with rumur, not part of CI |
 | `make synth` | ASAP7 synthesis and timing of each unit, not part of CI (currently fails, see section 4) |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
