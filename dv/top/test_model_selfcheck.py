@@ -11,8 +11,9 @@ import pytest
 import jj_ref_rs
 from jj_channel import (UNCORRECTABLE, WORD_BITS, WORD_MASK, Direction, ErrorPlan, decode, decode_codeword, flit_is_sealed,
                         header_fields, random_skews, scrambler_seed, scrambler_step, symbol_errors, syndromes,
-                        training_fields, training_word, WireTap)
-from jj_link_model import CreditLedger, LaneWords, ModelEnd, PacketSource, Scoreboard, WidthMonitor, WireChecker
+                        training_fields, training_word, WireFlit, WireTap)
+from jj_link_model import (CreditLedger, IdleMonitor, LaneWords, ModelEnd, PacketSource, Scoreboard, WidthMonitor,
+                           WireChecker)
 from jj_channel import crc64 as channel_crc
 from jj_ref_crc import crc64 as bitwise_crc
 from jj_ref_crc import flit_crc, insert_crc
@@ -425,3 +426,39 @@ def test_tap_follows_width_switch(old, new, retry_at):
     assert monitor.switches and tap.width == new
     assert monitor.tx_switch == sender.switch_seq == monitor.rx_switch
     assert monitor.retry_in_countdown == int(retry_at is not None)
+
+
+# ============================================================================
+# Idle handshake rules on recorded wire flits
+# ============================================================================
+
+
+def test_idle_monitor_rules():
+    checkers = {name: WireChecker(name, 4, 256) for name in "ab"}
+    monitor = IdleMonitor(checkers)
+    seq = {"a": 0, "b": 0}
+    index = {"a": 0, "b": 0}
+
+    def send(name, control=None, data=False):
+        message = (control << 5) if control is not None else 0x400
+        header = (int(data) << 31) | (seq[name] << 21) | (0x3FF << 11) | message
+        flit = seal(header, (3 | (0xAB << 16)) if data else 0)
+        record = WireFlit(index[name], flit, 16, index[name], index[name])
+        index[name] += 1
+        checkers[name].flit(record)
+        monitor.flit(name, record)
+        if data:
+            seq[name] = (seq[name] + 1) % 1024
+
+    send("a", 5)
+    send("a", data=True)
+    assert any("after its IDLE_REQ" in text for text in monitor.errors), monitor.errors
+    monitor.errors.clear()
+    send("b", 7)
+    send("a", data=True)
+    assert not monitor.errors, monitor.errors
+    send("b", 6, data=True)
+    assert any("IDLE_ACK on a data flit" in text for text in monitor.errors), monitor.errors
+    monitor.errors.clear()
+    send("b", 7)
+    assert any("IDLE_NAK number 2" in text for text in monitor.errors), monitor.errors
