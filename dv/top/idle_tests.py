@@ -7,7 +7,6 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from jj_channel import UNCORRECTABLE
 from jj_channel import CODE_OF_WIDTH
 from link_env import INT_ERRORS, STATE_ACTIVE
 from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_LINK_DOWN,
@@ -15,7 +14,6 @@ from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_EN
 
 IDLE_TIME = 300
 SLEEP_LIMIT = 5000
-WAKE_EVENTS = ("beat", "tx_wake", "credit", "wake_det", "retrain_req")
 
 
 def option(name, default):
@@ -204,15 +202,15 @@ def arm_case(env, case, later):
             once(env, name, "IDLE_REQ", lambda record, name=name: setattr(env.ends[name], "hold_releases", False))
     for name, kind in case_roles(case)[1]:
         state = {"done": False}
+        code = {"IDLE_REQ": 5, "IDLE_ACK": 6, "IDLE_NAK": 7}[kind]
 
-        def rule(index, header, kind=kind, state=state):
+        def rule(header, code=code, state=state):
             message = header & 0x7FF
-            code = {"IDLE_REQ": 5, "IDLE_ACK": 6, "IDLE_NAK": 7}[kind]
             if not state["done"] and not message & 0x600 and (message >> 5) & 0xF == code:
                 state["done"] = True
-                return UNCORRECTABLE
-            return None
-        env.plans[name].header_rule = rule
+                return True
+            return False
+        env.plans[name].forced_header = rule
     return holders
 
 

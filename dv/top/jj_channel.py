@@ -283,6 +283,8 @@ class ErrorPlan:
     many consecutive bits on one lane word. forced maps a wire flit index
     to an error vector in flit coordinates, and forced_seq maps the SEQ of a
     data flit to how many of its transmissions are made uncorrectable.
+    forced_header, when set, is called with the 32-bit header of every
+    flit and makes the flit uncorrectable when it returns true.
     """
 
     symbol_prob: float = 0.0
@@ -292,7 +294,7 @@ class ErrorPlan:
     forced: dict = field(default_factory=dict)
     forced_seq: dict = field(default_factory=dict)
     enabled: bool = True
-    header_rule: object = None
+    forced_header: object = None
 
     def active(self):
         return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
@@ -403,15 +405,13 @@ class WireTap:
         forced = plan.forced.pop(self.count, None)
         if forced is not None:
             return forced
-        if plan.header_rule is not None:
-            forced = plan.header_rule(self.count, header)
-            if forced is not None:
-                return forced
         seq = (header >> 21) & 0x3FF
         if header >> 31 and plan.forced_seq.get(seq):
             plan.forced_seq[seq] -= 1
             if not plan.forced_seq[seq]:
                 del plan.forced_seq[seq]
+            return UNCORRECTABLE
+        if plan.forced_header is not None and plan.forced_header(header):
             return UNCORRECTABLE
         error = 0
         rng = self.rng

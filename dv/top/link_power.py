@@ -29,7 +29,6 @@ INT_TRAIN_TIMEOUT = 1 << 2
 INT_RETRAIN = 1 << 3
 INT_WIDTH_CHANGE = 1 << 4
 INT_WIDTH_FAIL = 1 << 5
-INT_CRC = (1 << 9) | (1 << 10) | (1 << 11)
 INT_IDLE_ENTER = 1 << 12
 INT_IDLE_EXIT = 1 << 13
 

@@ -6,7 +6,6 @@ import os
 
 import cocotb
 
-from jj_channel import UNCORRECTABLE
 from jj_link_model import COUNTDOWN_START
 from link_env import INT_ERRORS
 from link_power import (ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
@@ -183,23 +182,23 @@ async def width_countdown_loss(dut):
     env.offer("b", 100)
     await env.cycles(200)
     lost = set(env.rng.sample(range(2, COUNTDOWN_START + 1), 20)) if loss == "some" else set()
-    switch = {}
+    state = {"flits": 0, "switch": None}
 
-    def rule(index, header):
+    # Called once per wire flit, so the call count numbers the flits
+    def rule(header):
+        index = state["flits"]
+        state["flits"] += 1
         message = header & 0x7FF
         if not message & 0x600 and (message >> 5) & 0xF == 4:
             count = message & 0x1F
-            switch["index"] = index + count
-            if loss == "all" or count in lost:
-                return UNCORRECTABLE
-        if loss == "switch" and index == switch.get("index"):
-            return UNCORRECTABLE
-        return None
-    env.plans["a"].header_rule = rule
+            state["switch"] = index + count
+            return loss == "all" or count in lost
+        return loss == "switch" and index == state["switch"]
+    env.plans["a"].forced_header = rule
     target = 4
     await env.set_ctrl("a", width=target)
     await env.wait_width("a", target, limit=12000)
-    env.plans["a"].header_rule = None
+    env.plans["a"].forced_header = None
     counters = await env.ends["b"].counters()
     dut._log.info("end b after the change: %s", counters)
     if loss == "all":
