@@ -984,8 +984,10 @@ class IdleMonitor:
     trains again. Each trusted IDLE_REQ draws at most one IDLE_NAK.
     """
 
-    def __init__(self, checkers):
+    def __init__(self, checkers, stale_window=120):
         self.checkers = checkers
+        self.stale_window = stale_window
+        self.nak_cycle = {name: None for name in checkers}
         self.errors = []
         self.new_count = {name: 0 for name in checkers}
         self.holding = {name: None for name in checkers}
@@ -1027,7 +1029,12 @@ class IdleMonitor:
         if kind == "IDLE_REQ":
             self.requests[name] += 1
             self.trusted_requests[name] += int(trusted)
-            if self.holding[name] is None:
+
+            # A repeat already handed to the stamp still goes out after the
+            # answer, and the requester that resumed does not hold for it
+            refused = self.nak_cycle[name]
+            stale = refused is not None and record.first_cycle - refused < self.stale_window
+            if self.holding[name] is None and not stale:
                 self.holding[name] = f"IDLE_REQ at wire flit {record.index}"
         elif kind == "IDLE_ACK":
             self.acks[name] += 1
@@ -1038,5 +1045,6 @@ class IdleMonitor:
                 self.error(f"{name}: IDLE_NAK number {self.naks[name]} answers only "
                            f"{self.trusted_requests[self.far(name)]} trusted IDLE_REQ")
             far = self.far(name)
+            self.nak_cycle[far] = record.last_cycle
             if self.holding[far] is not None and self.holding[far].startswith("IDLE_REQ"):
                 self.holding[far] = None
