@@ -262,7 +262,7 @@ class WireFlit:
 
     @property
     def data(self):
-        return bool(self.flit >> 31)
+        return bool((self.flit >> 31) & 1)
 
     @property
     def seq(self):

@@ -451,6 +451,7 @@ def test_idle_monitor_rules():
             seq[name] = (seq[name] + 1) % 1024
 
     send("a", 5)
+    assert not monitor.errors, monitor.errors
     send("a", data=True)
     assert any("after its IDLE_REQ" in text for text in monitor.errors), monitor.errors
     monitor.errors.clear()
