@@ -392,6 +392,7 @@ class WireTap:
         self.switch_at = None
         self.switch_width = 0
         self.switches = []
+        self.mask_flits = 0
 
     def reset(self):
         self.framed = False
@@ -503,6 +504,13 @@ class WireTap:
         for index, plain in enumerate(self.words):
             for lane in range(width):
                 flit |= plain[lane] << (WORD_BITS * (index * width + lane))
+        # Word slots of scrambler mask alone (section 5.5) are no flit, but
+        # the far receiver frames them and fails them on the CRC
+        if flit == 0:
+            self.mask_flits += 1
+            self.words = []
+            self.word_index = 0
+            return
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error)
         self._follow_width(record)
         if self.check_sealed:
