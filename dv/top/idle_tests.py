@@ -14,6 +14,7 @@ from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_EN
 
 IDLE_TIME = 300
 SLEEP_LIMIT = 5000
+WAKE_DET_LIMIT = 200
 
 
 def option(name, default):
@@ -107,14 +108,18 @@ async def wake_by(env, event, name):
     elif event == "credit":
         end.hold_releases = False
     elif event == "wake_det":
-        env.directions[env.far(name)].inject_wake(4)
+        env.offer(env.far(name), 1)
     elif event == "retrain_req":
         await end.write("CMD", CMD_RETRAIN_REQ)
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def idle_wake(dut):
-    """Idle entry and exit under random light traffic, woken by one event (JJ_WAKE)."""
+    """Idle entry and exit under random light traffic, woken by one event (JJ_WAKE).
+
+    With wake_det the far end is woken by a beat, and the end under test must
+    wake on phy_wake_det alone.
+    """
     event = option("JJ_WAKE", "beat")
     rounds = option("JJ_ROUNDS", 3)
     env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 30))
@@ -135,8 +140,16 @@ async def idle_wake(dut):
         await env.cycles(env.rng.randint(50, 500))
         assert await env.ends[waker].state() == STATE_SLEEP, "the link woke without an event"
         start = env.cycle
+        marks = {}
+        if event == "wake_det":
+            watch_wake(env, waker, marks)
         await wake_by(env, event, waker)
         await wake_both(env)
+        if event == "wake_det":
+            assert "det" in marks and "lanes" in marks, f"end {waker}: no wake seen on its ports {marks}"
+            assert marks["lanes"] - marks["det"] < WAKE_DET_LIMIT, \
+                f"end {waker}: lanes on {marks['lanes'] - marks['det']} cycles after phy_wake_det"
+            marks["stop"] = True
         dut._log.info("round %d: end %s woke the link by %s, ACTIVE after %d cycles", round_index, waker, event,
                       env.cycle - start)
         if event == "tx_wake":
@@ -157,10 +170,48 @@ async def idle_wake(dut):
         await env.check_credits_quiescent()
 
 
+def watch_wake(env, name, marks):
+    """First cycles of phy_wake_det and of a transmit lane enable at end name."""
+    end = env.ends[name]
+
+    def watch(cycle):
+        if "stop" in marks:
+            return
+        if "det" not in marks and int(end.sig["phy_wake_det"].value):
+            marks["det"] = cycle
+        if "lanes" not in marks and int(end.sig["phy_tx_lane_en"].value):
+            marks["lanes"] = cycle
+    env.sample(watch)
+
+
 async def exhaust_more(env):
     env.ends["b"].hold_releases = True
     env.offer("a", env.ends["a"].available()[0] // 4, length=16, cls=0)
     await env.drain()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def idle_last_closing_lost(dut):
+    """The last closing flit of one end fails its CRC (JJ_END), and the wake repairs its CREDIT."""
+    name = option("JJ_END", "b")
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(100, 300))
+    await power_link_up(env)
+    env.offer("a", 12)
+    env.offer("b", 12)
+    await env.drain()
+    env.directions[name].spoil_last = True
+    await idle_setup(env)
+    await sleep_both(env)
+    spoiled = env.directions[name].spoiled
+    assert spoiled and not spoiled[0].data, f"end {name}: last closing flit not spoiled ({spoiled})"
+    env.checkers[name].rx.crc_fail += len(spoiled)
+    dut._log.info("end %s: last closing flit %d (%s) lost", name, spoiled[0].index, spoiled[0].header)
+    await wake_by(env, "beat", env.far(name))
+    await wake_both(env)
+    await env.set_ctrl("a", idle=False)
+    await env.set_ctrl("b", idle=False)
+    await finish_idle(env, ALLOWED_IDLE | INT_ERRORS)
+    await env.check_credits_quiescent()
 
 
 # ============================================================================

@@ -576,6 +576,9 @@ class Direction:
         self.wake_pulses = 0
         self.quiet_delay = 0
         self.lingering = {}
+        self.spoil_last = False
+        self.spoiled = []
+        self.line_cycles = deque([0] * delay)
 
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
@@ -598,6 +601,8 @@ class Direction:
     def _follow_enables(self, tx_lane_en):
         rising = tx_lane_en & ~self.enabled
         falling = self.enabled & ~tx_lane_en
+        if self.spoil_last and falling and not tx_lane_en and self.tap.flits:
+            self.spoil_last = not self._spoil_last_flit()
         for lane in range(self.lanes):
             if (falling >> lane) & 1 and self.quiet_delay:
                 self.lingering[lane] = self.quiet_delay
@@ -648,7 +653,24 @@ class Direction:
             wake_req = 1
             self.wake_pulses -= 1
         self.line.append((strobe, words, (self.enabled | up_mask) & ~down_mask, wake_req))
+        self.line_cycles.append(cycle)
+        self.line_cycles.popleft()
         return self.line.popleft()
+
+    def _spoil_last_flit(self):
+        """Make the last flit still on the line uncorrectable, after the fact."""
+        record = self.tap.flits[-1]
+        for position, cycle in enumerate(self.line_cycles):
+            strobe, words, lanes, wake = self.line[position]
+            if cycle == record.first_cycle and words is not None:
+                words = list(words)
+                words[0] ^= UNCORRECTABLE
+                self.line[position] = (strobe, words, lanes, wake)
+                record.error = UNCORRECTABLE
+                record.outcome = decode(record.flit ^ UNCORRECTABLE, record.flit)
+                self.spoiled.append(record)
+                return record
+        return None
 
 
 def random_skews(rng, lanes, words_max=SKEW_MAX, offsets=True):

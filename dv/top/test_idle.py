@@ -21,6 +21,11 @@ def test_idle_wake(event):
     run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=2)
 
 
+@pytest.mark.parametrize("end", ["a", "b"])
+def test_idle_last_closing_lost(end):
+    run("idle_last_closing_lost", JJ_END=end)
+
+
 @pytest.mark.parametrize("case", MODEL_CASES)
 def test_idle_model_case(case):
     run("idle_model_case", JJ_CASE=case)
