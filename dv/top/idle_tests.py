@@ -292,7 +292,10 @@ async def idle_model_case(dut):
             env.check()
             await env.cycles(50)
         await env.drain(limit=60000)
-        await wake_both(env)
+
+        # The link may be asleep again by now, so the exit shows in INT_STATUS
+        for name in "ab":
+            await env.require_interrupts(name, INT_IDLE_EXIT)
     else:
         await sleep_both(env, limit=SLEEP_LIMIT + 3000)
     if len(requesters) == 2:
