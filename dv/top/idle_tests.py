@@ -204,7 +204,10 @@ async def idle_last_closing_lost(dut):
     await sleep_both(env)
     spoiled = env.directions[name].spoiled
     assert spoiled and not spoiled[0].data, f"end {name}: last closing flit not spoiled ({spoiled})"
-    env.checkers[name].rx.crc_fail += len(spoiled)
+    for record in spoiled:
+        env.checkers[name].rx.crc_fail += int(record.outcome.crc_fail)
+        env.checkers[name].rx.uncorrectable += int(record.outcome.uncorrectable)
+        env.checkers[name].rx.corrected += record.outcome.corrected
     dut._log.info("end %s: last closing flit %d (%s) lost", name, spoiled[0].index, spoiled[0].header)
     await wake_by(env, "beat", env.far(name))
     await wake_both(env)
