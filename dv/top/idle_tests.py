@@ -15,6 +15,7 @@ from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_EN
 IDLE_TIME = 300
 SLEEP_LIMIT = 5000
 WAKE_DET_LIMIT = 200
+RELEASE_LEAD = 4
 
 
 def option(name, default):
@@ -251,9 +252,14 @@ def arm_case(env, case, later):
             once(env, env.far(name), "IDLE_ACK", lambda record, name=name: later.at(
                 env.cycle + delay, lambda: env.rx_stall.__setitem__(name, False)))
         elif "rx_credit_release" in event:
+            # The release must land after the end's own request and just
+            # before the far request is processed there
             holders.append(name)
             env.ends[name].hold_releases = True
-            once(env, name, "IDLE_REQ", lambda record, name=name: setattr(env.ends[name], "hold_releases", False))
+
+            def release_later(record, name=name):
+                later.at(env.cycle + env.delay + RELEASE_LEAD, lambda: setattr(env.ends[name], "hold_releases", False))
+            once(env, env.far(name), "IDLE_REQ", release_later)
     for name, kind in case_roles(case)[1]:
         state = {"done": False}
         code = {"IDLE_REQ": 5, "IDLE_ACK": 6, "IDLE_NAK": 7}[kind]
@@ -294,6 +300,9 @@ async def idle_model_case(dut):
             assert env.cycle - start < SLEEP_LIMIT + 3000, "IDLE_ENTER not raised at both ends"
             env.check()
             await env.cycles(50)
+        await env.cycles(2 * env.delay + 60)
+        left = [hook for hooks in env.hooks.values() for hook in hooks]
+        assert not left, f"{len(left)} events of the case never happened on the wire"
         await env.drain(limit=60000)
 
         # The link may be asleep again by now, so the exit shows in INT_STATUS
