@@ -302,7 +302,8 @@ async def idle_model_case(dut):
             await env.cycles(50)
         await env.cycles(2 * env.delay + 60)
         left = [hook for hooks in env.hooks.values() for hook in hooks]
-        assert not left, f"{len(left)} events of the case never happened on the wire"
+        assert not left, (f"{len(left)} events of the case never happened on the wire, idle messages "
+                          f"{[entry[1:3] for entry in env.idle.log[:12]]}")
         await env.drain(limit=60000)
 
         # The link may be asleep again by now, so the exit shows in INT_STATUS
