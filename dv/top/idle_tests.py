@@ -23,8 +23,10 @@ def option(name, default):
 
 
 async def idle_setup(env, requesters="ab", idle_time=IDLE_TIME):
+    """IDLE_TIME at both ends, then IDLE_EN at the requesters back to back."""
     for name in "ab":
         await env.ends[name].write("IDLE_TIME", idle_time)
+    for name in "ab":
         await env.set_ctrl(name, idle=name in requesters)
 
 
