@@ -15,7 +15,7 @@ from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_EN
 IDLE_TIME = 300
 SLEEP_LIMIT = 5000
 WAKE_DET_LIMIT = 200
-RELEASE_LEAD = 4
+RELEASE_LEAD = int(os.environ.get("JJ_RELEASE_LEAD", "10"))
 
 
 def option(name, default):
