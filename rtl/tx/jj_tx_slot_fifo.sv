@@ -1,0 +1,105 @@
+// ============================================================================
+// jj_tx_slot_fifo.sv : TX slot FIFO banked by slot position
+// ============================================================================
+
+module jj_tx_slot_fifo
+  import jj_pkg::*;
+#(
+    parameter int unsigned FIFO_SLOTS = 64
+) (
+    input logic clk,
+    input logic rst,
+
+    // Write side, slots in bank order from bank write_bank
+    input  logic                             write,
+    input  beat_t                            write_data,
+    input  logic  [$clog2(BEAT_SLOTS+1)-1:0] write_count,
+    output logic  [  $clog2(BEAT_SLOTS)-1:0] write_bank,
+
+    // Slots of the last write that passed the framing check
+    input  logic                            commit,
+    input  logic [$clog2(BEAT_SLOTS+1)-1:0] commit_count,
+    output logic [  $clog2(FIFO_SLOTS)-1:0] tail,
+
+    // Read side, the row at the head in every bank
+    input  logic  [$clog2(FIFO_SLOTS)-1:0] head,
+    output beat_t                          read_data
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned BANKS = BEAT_SLOTS;
+  localparam int unsigned ROWS = FIFO_SLOTS / BANKS;
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned PTR_BITS = $clog2(FIFO_SLOTS);
+  localparam int unsigned WRITE_BITS = $clog2(BEAT_SLOTS + 1);
+
+  typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  slot_t store[BANKS][ROWS];
+
+  // ==========================================================================
+  // Tail
+  // ==========================================================================
+  // A write lands behind the slots committed so far, including the commit
+  // of this cycle.
+
+  logic [PTR_BITS-1:0] write_base;
+
+  assign write_base = tail + (commit ? PTR_BITS'(commit_count) : '0);
+  assign write_bank = write_base[BANK_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail <= '0;
+    end else begin
+      tail <= write_base;
+    end
+  end
+
+  // ==========================================================================
+  // Bank write
+  // ==========================================================================
+  // A beat of up to BANKS slots writes every bank at most once, in the row of
+  // the tail or the row after it.
+
+  logic [BANKS-1:0] bank_write;
+  row_t             write_row  [BANKS];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_t offset;
+      offset = bank_t'(b) - write_base[BANK_BITS-1:0];
+      bank_write[b] = write && WRITE_BITS'(offset) < write_count;
+      write_row[b]  = write_base[PTR_BITS-1:BANK_BITS] +
+          row_t'(bank_t'(b) < write_base[BANK_BITS-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (bank_write[b] && write_row[b] == row_t'(r)) begin
+          store[b][r] <= write_data[b*SLOT_BITS+:SLOT_BITS];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank read
+  // ==========================================================================
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      row_t read_row;
+      read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < head[BANK_BITS-1:0]);
+      read_data[b*SLOT_BITS+:SLOT_BITS] = store[b][read_row];
+    end
+  end
+
+endmodule
