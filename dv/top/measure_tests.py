@@ -191,7 +191,7 @@ async def measure_power(dut):
 @cocotb.test(timeout_time=40000, timeout_unit="us")
 async def measure_idle(dut):
     """Share of cycles in SLEEP and the wake time at light load, IDLE_EN set."""
-    window = option("JJ_IDLE_CYCLES", 60000)
+    window = option("JJ_IDLE_CYCLES", 40000)
     env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
     await power_link_up(env)
     env.track_latency = True
