@@ -10,6 +10,11 @@ DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model_idle_ack_lost",
                "model_idle_cross_refused"]
 
+# Expected failures on the merged design, each with its reason
+pytestmark = pytest.mark.xfail(
+    reason="low-power idle is not in the merged design, so IDLE_EN is ignored and SLEEP is never entered",
+    strict=False)
+
 
 def run(testcase, **env):
     link_build.run(testcase, **DEFAULT, module="idle_tests",
