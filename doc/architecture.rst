@@ -65,8 +65,10 @@ RX checker               jj_rx_check           rtl/rx    CRC check, sequence che
                                                          retry requests, header dispatch
 Reorder buffer           jj_reorder_buf,       rtl/rx    Store by sequence, in-order release, ACK,
                          jj_rx_unpack                    descriptor parse into RX stream beats
-Power and link manager   jj_power_mgr          rtl/ctrl  Link states, training, width and idle
-                                                         handshakes, retrain, lane and SRAM enables
+Power and link manager   jj_power_mgr,         rtl/ctrl  Link states, training, width and idle
+                         jj_ctl_arb,                     handshakes, retrain, lane enables and
+                         jj_width_ctl,                   datapath sleep
+                         jj_idle_ctl
 Registers and counters   jj_regs,              rtl/ctrl  APB slave and clock crossing, registers,
                          jj_apb_cdc                      counters, interrupts
 Top level                jj_dll                rtl/top   Flat ports, unit wiring, reset synchronizers
@@ -146,6 +148,46 @@ Replay read issued to the flit offered to the builder    1
 
 The message scheduler recomputes the MSG every cycle from the state of the cycle before, so the MSG never depends on the take by lane transmit. The hole timer starts when the RX checker loads a request into its request register, which holds one request until the scheduler stamps it.
 
+3.4 Lane receive
+----------------
+
+Each lane has a bit aligner. It holds the two latest PHY words as a 256-bit window and tests one rotation of that window per valid word for a training word that carries the lane number. Two hits in a row at one rotation make it the lane's rotation, and the search goes on testing the other rotations, so a lane whose bit offset moves realigns on its next training. The search and the data path each use one 128-bit funnel shifter, built with the largest step first so that every stage is only as wide as the later stages need.
+
+The deskew stage decodes training words on the rotated lanes and delays each lane by its WCOUNT less the reference count of the output, in a shift register of 8 words per lane. A lane that is later than every deskewed lane holds the output until its delay reaches zero, and no word is lost. The opposite case arises when the latest lane leaves, as in a narrowing. While every deskewed lane is delayed by at least one word, a cycle without a PHY word still sends the next stored word and every delay drops by one. The delays therefore shrink to what the remaining lanes need, again without losing a word. At 64 GT/s the PHY skips one cycle in 16, so a shrink of 8 words takes at most 128 cycles. After it the RX latency includes only the skew of the remaining lanes.
+
+The descrambler, framing and destriping follow. The framing counts words per flit at the width in force, and the width is taken from rx_width at every training word on lane 0 and from rx_width_next at the switch flit.
+
+A trusted header reaches the peer interface a fixed 6 cycles (``PEER_LATENCY``) after its flit leaves lane receive, 2 in the FEC decoder, 3 in the CRC engine and 1 at the sequence check. Lane receive registers every trusted WIDTH_SWITCH header once more, subtracts the flit ends framed in the 7 cycles since the flit that carried it and loads the number of flit ends still to come before the switch flit. It acts only while rx_switch_arm is high, and a header that arrives too late to place the switch leaves the count alone. At x16 with a PHY word in every cycle, a header with countdown 9 or above still places the switch, so 23 of the 31 countdown headers are usable. The table below lists the switch outputs towards the power manager.
+
+===================  =============================================================
+Signal               Cycle
+===================  =============================================================
+rx_switch            The cycle in which the last flit at the old width is presented
+                     on the flit output (valid or dropped). The framing takes the
+                     first word of the switch flit at rx_width_next from this cycle
+                     on. It is pulsed once per change.
+rx_switch_seq_valid  One cycle, with rx_switch_seq set to the SEQ of the first
+                     trusted header on the peer interface from 6 cycles after the
+                     switch flit leaves lane receive. That header belongs to the
+                     switch flit or, if that flit failed, to the first trusted flit
+                     after it.
+===================  =============================================================
+
+The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en, so a disabled lane holds all of them still.
+
+===========  =========================================  ==========================================
+Clock        Enable register                            Registers
+===========  =========================================  ==========================================
+Lane         phy_rx_lane_up one cycle late, set during  PHY input window, deskew output register,
+             reset so the gated registers take their    descrambler
+             reset
+Rotation     phy_rx_valid and phy_rx_lane_up one cycle  Rotated word
+             late
+Line         The rotation enable one cycle late         Deskew shift register
+===========  =========================================  ==========================================
+
+Because the rotation and line clocks run only for a valid word, those registers need no load enable.
+
 4 Memories
 ==========
 
@@ -189,6 +231,25 @@ The block has two clock domains. The core clock (533.33 MHz) runs every datapath
 Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
 The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+
+The power and link manager is split into the parts listed in the table below. The link state machine, training, retrain triggers and lane enables stay in ``jj_power_mgr``, which instantiates the other three.
+
+============  ================================================================
+Module        Function
+============  ================================================================
+jj_ctl_arb    CONTROL request register in front of the message scheduler, with
+              an age matrix over eight request sources so that requests are
+              stamped one at a time in the order they arose
+jj_width_ctl  Load windows and target width, WIDTH_REQ and WIDTH_GRANT, the
+              returning lanes of both directions, the switch arms towards lane
+              transmit and lane receive, and the recorded switch sequence
+              numbers
+jj_idle_ctl   Quiet timer, IDLE_REQ, IDLE_ACK and IDLE_NAK, the drain before
+              an idle message, the closing flits, the sleep condition and the
+              wake events
+============  ================================================================
+
+An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 8-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
 
 Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it. Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. In this version every unit asserts its engine enables and bank sleeps for its own work alone, and the power manager gates none of them. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 
