@@ -72,6 +72,7 @@ class PowerEnv(LinkEnv):
             tap.listeners.append(self._power_listener(name))
             tap.epoch_listeners.append(self._power_epoch(name))
         self.samplers = []
+        self.masks_reported = {}
 
     def _power_listener(self, name):
         width, far_width = self.widths[name], self.widths[self.far(name)]
@@ -93,6 +94,12 @@ class PowerEnv(LinkEnv):
         return training
 
     def check(self):
+        for name in "ab":
+            masks = self.directions[name].tap.mask_flits
+            if masks and masks != self.masks_reported.get(name):
+                self.masks_reported[name] = masks
+                self.errors.append(f"{name}->{self.far(name)}: {masks} flit times of scrambler mask alone on the "
+                                   f"active lanes, although lanes stop where the last flit ends")
         for monitor in self.widths.values():
             self.errors += monitor.errors
             monitor.errors = []
