@@ -11,9 +11,12 @@ MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model
                "model_idle_cross_refused"]
 
 # Expected failures on the merged design, each with its reason
-pytestmark = pytest.mark.xfail(
-    reason="low-power idle is not in the merged design, so IDLE_EN is ignored and SLEEP is never entered",
-    strict=False)
+LAST_FLIT_DROPPED = pytest.mark.xfail(
+    reason="the far receiver neither delivers nor counts the last flit before the lanes stop, so the "
+           "corrupted closing flit reads as no CRC failure", strict=False)
+WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
+    reason="after the link-down that ends a stalled wake, end a sends null SEQ 0 with no training at "
+           "LIVE = 0 seen on its lanes", strict=False)
 
 
 def run(testcase, **env):
@@ -26,6 +29,7 @@ def test_idle_wake(event):
     run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=2)
 
 
+@LAST_FLIT_DROPPED
 @pytest.mark.parametrize("end", ["a", "b"])
 def test_idle_last_closing_lost(end):
     run("idle_last_closing_lost", JJ_END=end)
@@ -53,6 +57,7 @@ def test_idle_core_reset():
     run("idle_core_reset")
 
 
+@WAKE_TIMEOUT_SEQ
 def test_idle_wake_timeout():
     run("idle_wake_timeout")
 

@@ -12,8 +12,8 @@ BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
 
 # Expected failures on the merged design, each with its reason
 pytestmark = pytest.mark.xfail(
-    reason="width changes are not in the merged design, so a SW_WIDTH write after training has no effect",
-    strict=False)
+    reason="the lane transmit width switch is not in the merged design, so after a SW_WIDTH write "
+           "WIDTH_BUSY stays set and no countdown reaches the wire", strict=False)
 
 
 def run(testcase, build=None, **env):
