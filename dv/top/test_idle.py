@@ -15,8 +15,8 @@ LAST_FLIT_DROPPED = pytest.mark.xfail(
     reason="the far receiver neither delivers nor counts the last flit before the lanes stop, so the "
            "corrupted closing flit reads as no CRC failure", strict=False)
 WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
-    reason="after the link-down that ends a stalled wake, end a sends null SEQ 0 with no training at "
-           "LIVE = 0 seen on its lanes", strict=False)
+    reason="after the link-down that ends a stalled wake, the channel model sees null SEQ 0 from end a "
+           "where SEQ 1 is due, with no training at LIVE = 0 before it", strict=False)
 
 
 def run(testcase, **env):
