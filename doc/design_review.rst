@@ -21,8 +21,8 @@ R1   The transaction layer pauses inside a 4 KiB     High      The all-zero desc
 R2   A class runs out of credits, both replay        High      IDLE_NAK while a credit return is unsent.     Message model variant link_power_credit.
      buffers are empty and the link enters idle.               The closing flits span a full credit          Top-level tests idle_wake with the credit
      The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   wake (class 0 exhausted, late release) and
-     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   idle_model_case with model_idle_ack_lost.
-     wakes the link. A CREDIT lost in the last                 sent first after the wake.
+     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   idle_last_closing_lost, which fails on the
+     wakes the link. A CREDIT lost in the last                 sent first after the wake.                    merged design (README, section 4).
      flits before sleep hangs the link the same
      way.
 R3   Widening from x8 to x16 with a returning lane   High      Training words carry the wire-word count      Lane receive unit tests
@@ -115,4 +115,4 @@ A receiver that tracks one hole at a time, with go-back-N on any second loss, ca
 3 Status
 ========
 
-A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. The top-level width and idle tests named in rows R2, R3, R5, S4 and S6 and the power run of row R8 are written against the Juja-DLL Interface Specification, sections 8, 9 and 11.7. Their results on the merged design are given in the README, and a test that fails there stays in the suite as an expected failure with its reason. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.
+A test or run marked "not built yet" does not exist in the repository. Every other test named in the table exists, and lossy is marked as a long run. make model runs the message and pipeline models, and the Juja-DLL Protocol Models, section 5, gives the state of each model variant named in the table. The top-level width and idle tests named in rows R2, R3, R5, S4 and S6 and the power run of row R8 are written against the Juja-DLL Interface Specification, sections 8, 9 and 11.7. On the merged design the idle tests pass except idle_last_closing_lost and idle_wake_timeout, and every width test fails, because the lane transmit width switch is not merged yet. The failing tests stay in the suite as expected failures with their reasons, which the README lists in section 4. The top-level core-reset cases of rows S3 and S5 pass. They check delivery and the wire rules after the link-down, and not the counters, credits or interrupts.

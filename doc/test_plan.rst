@@ -108,25 +108,25 @@ core_reset_one_end         Core reset of one end after bring-up, far end taken d
 starved_class              A blocked class behind a complete packet of another (S1)      Written
 forced_losses              Forced bursts of five losses, with a resent flit and a go-    Written
                            back request lost again (S2)
-width_random               SW_WIDTH steps of both ends, each direction on its own,       Written
-                           under full and light load, checking TX_WIDTH, RX_WIDTH,
+width_random               SW_WIDTH steps of both ends, each direction on its own,       Written, expected
+                           under full and light load, checking TX_WIDTH, RX_WIDTH,       failure
                            lane enables, SWITCH_SEQ at both ends and the countdown
                            on the wire. Long runs at LANES 16, 8 and 4.
-width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written
-                           window (C4)
-width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written
-                           so that one RETRY replaces one countdown header and the
+width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written, expected
+                           window (C4)                                                   failure
+width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written, expected
+                           so that one RETRY replaces one countdown header and the       failure
                            other waits
-width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written
-                           (retrain onto the new width) and the switch flit lost (R5)
-width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written
-                           offset and lock time (R3)
-width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written
-                           width kept and the far receiver dropping the lane again
-width_lane_down_countdown  An active lane lost during the countdown, the change          Written
-                           abandoned by the retrain and run again
-width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
-                           and up again under full load
+width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written, expected
+                           (retrain onto the new width) and the switch flit lost (R5)    failure
+width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written, expected
+                           offset and lock time (R3)                                     failure
+width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written, expected
+                           width kept and the far receiver dropping the lane again       failure
+width_lane_down_countdown  An active lane lost during the countdown, the change          Written, expected
+                           abandoned by the retrain and run again                        failure
+width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written, expected
+                           and up again under full load                                  failure
 idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
                            TX beat, tx_wake, a late credit release with class 0
                            exhausted, phy_wake_det or RETRAIN_REQ (R2). In SLEEP both
@@ -135,14 +135,16 @@ idle_model_case            The idle findings of the protocol models replayed fro
                            dv/tests/cases: data offered behind IDLE_REQ and before
                            IDLE_ACK (S4), a lost IDLE_ACK (S6) and crossing requests
                            with one refused
+idle_last_closing_lost     The last closing flit of either end lost after the fact, so   Written, expected
+                           the wake must repair its CREDIT (R2)                          failure
 idle_nak                   IDLE_NAK while the far end streams, a new request after       Written
                            IDLE_TIME, then sleep
 idle_retry_cross           IDLE_REQ crossing a retry request for a lost flit (C5)        Written
 idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENTRY       Written
                            while the far end sleeps
 idle_core_reset            Core reset of one end while the other sleeps                  Written
-idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written
-                           a link-down
+idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written, expected
+                           a link-down                                                   failure
 retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
                            state kept
 register_sweep             Every mapped address of both ends read in the running link,   Written, without
@@ -164,8 +166,9 @@ C2   The only ACK-carrying flit is lost while the  rx_stall, with the last heade
 C3   The sequence number wraps during a selective  traffic, with a forced loss at sequence   Unit test only
      retry                                         1023. The retry controller unit test
                                                    selective_wrap covers the transmitter.
-C4   A width change is requested while a go-back   width_during_goback                       Written
-     walk runs
+C4   A width change is requested while a go-back   width_during_goback                       Written,
+     walk runs                                                                               expected
+                                                                                             failure
 C5   One end requests idle as the other asks for   idle_retry_cross, with the far end's      Written
      a retry                                       last data flit lost as IDLE_REQ leaves
 ===  ============================================  ========================================  =============
