@@ -44,11 +44,11 @@ def main():
     rows += width_rows(results)
     figures = idle_rows(results)
 
-    print(f"{'Target':<58}{'Measured':<24}{'Limit':<16}Result")
+    print(f"{'Target':<58}{'Measured':<30}{'Limit':<16}Result")
     for name, measured, limit, met in rows:
-        print(f"{name:<58}{measured:<24}{limit:<16}{'met' if met else 'MISSED'}")
+        print(f"{name:<58}{measured:<30}{limit:<16}{'met' if met else 'MISSED'}")
     for name, measured in figures:
-        print(f"{name:<58}{measured:<24}{'none':<16}figure")
+        print(f"{name:<58}{measured:<30}{'none':<16}figure")
     for line in failed:
         print(f"run failed: {line}")
     return 0 if len(rows) == ROW_COUNT and all(row[3] for row in rows) and not failed else 1

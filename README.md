@@ -58,6 +58,22 @@ The figures below were measured on this version by the make target named in each
 | RX latency, x16, no gap pending | at most 16 cycles | 13 cycles | `make measure` |
 | Error-free goodput, x16, 64 B to 4 KiB, RX never stalls | at least 98% of 240/256 | 100.00% | `make measure` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
+| TX stream stall in a width change, full load, x16 to x8, x4, x2 and back and direct jumps | at most 48 cycles | not measured, the width switch fails (section 4) | `make measure` |
+| TX and RX latency at the new width after a narrowing and a widening | at most 12 and 16 cycles | not measured, the width switch fails (section 4) | `make measure` |
+| FEC, CRC and SRAM enables at x2 and 5% load, busiest of every stage and bank | each under 12% of cycles | 8.20% (RX_CRC2, end a), 8.15% (TX_RS, end b) | `make measure` |
+| Cycles in SLEEP at light load, IDLE_EN set, one 128-byte packet every 1,000 to 8,000 cycles | no target | 48.9% | `make measure` |
+| Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 643 cycles mean, 688 cycles max (7 wakes) | `make measure` |
+
+Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
+
+| Enable | End a | End b |
+|---|---|---|
+| TX_CRC0, TX_CRC1, TX_CRC2 | 8.01%, 8.03%, 8.03% | 8.13%, 8.14%, 8.14% |
+| TX_RS | 8.03% | 8.15% |
+| RX_SYN, RX_COR | 8.16%, 8.17% | 8.04%, 8.04% |
+| RX_CRC0, RX_CRC1, RX_CRC2 | 8.18%, 8.19%, 8.20% | 8.05%, 8.05%, 8.06% |
+| REPLAY_BANK0 to REPLAY_BANK3 | 1.92%, 2.13%, 2.12%, 1.92% | 1.89%, 2.07%, 2.20%, 2.05% |
+| ROB_BANK0 to ROB_BANK3 | 0.00% each | 0.00% each |
 
 ## 4 Known issues
 
