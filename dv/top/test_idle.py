@@ -15,8 +15,9 @@ LAST_FLIT_DROPPED = pytest.mark.xfail(
     reason="the far receiver neither delivers nor counts the last flit before the lanes stop, so the "
            "corrupted closing flit reads as no CRC failure", strict=False)
 WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
-    reason="after the link-down that ends a stalled wake, the channel model sees null SEQ 0 from end a "
-           "where SEQ 1 is due, with no training at LIVE = 0 before it", strict=False)
+    reason="after its link-down end a sends two null flits with SEQ 0 before its training words start, "
+           "and the channel model takes them as a SEQ error because it restarts SEQ only at LIVE = 0 training",
+    strict=False)
 
 
 def run(testcase, **env):
