@@ -211,7 +211,7 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. make measure runs the tests measure_latency and measure_goodput of dv/top/link_tests.py and the tests of dv/top/measure_tests.py, and prints every figure.
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. make measure runs the tests measure_latency and measure_goodput of dv/top/link_tests.py and the tests of dv/top/measure_tests.py, and prints every figure. The two width figures fail on the merged design, because the lane transmit width switch is not merged yet.
 
 ===============  ====================================  ==========================  ==================
 Make target      Target                                Limit                       Status
@@ -223,10 +223,10 @@ measure          Error-free goodput, x16, 64 bytes to  At least 98% of 240/256  
 measure-errors   Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Not built yet
 measure-errors   Flits sent per bad flit               Under 1.3                   Not built yet
 measure-errors   Goodput at a 400 ns round trip        Reported as a stated limit  Not built yet
-measure          TX stream stall during a width        At most 48 cycles           Built
+measure          TX stream stall during a width        At most 48 cycles           Built, fails
                  change under full load, every
                  single step and direct jumps
-measure          TX and RX latency at the new width    At most 12 and 16 cycles    Built
+measure          TX and RX latency at the new width    At most 12 and 16 cycles    Built, fails
                  after a narrowing and a widening
 measure          FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Built
                  5% load, every stage and bank
