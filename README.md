@@ -82,7 +82,7 @@ The items below are open in this version. Each has its reason.
 | Item | Status |
 |---|---|
 | Width changes | The handshakes are tested on the power manager alone. The top-level width tests (`dv/top/test_width.py`) and the width figures of `make measure` fail on this version, because the lane transmit width switch is not merged: after a SW_WIDTH write WIDTH_BUSY stays set and no countdown reaches the wire. The tests stay in the suite as expected failures, and the 48-cycle stall target and the latency at a new width are not measured. |
-| Low-power idle | The top-level idle tests (`dv/top/test_idle.py`) pass with every wake event, the idle cases of the protocol models, IDLE_NAK, an idle request crossing a retry request, a retrain with one end asleep and a core reset of one end while the other sleeps. Two are expected failures: in `idle_last_closing_lost` the far receiver neither delivers nor counts the last flit before the lanes stop, and in `idle_wake_timeout` the end that stays ACTIVE retrains on its health timer, takes its link-down and sends two null flits with SEQ 0 before its training words start. The channel model restarts SEQ only at training with LIVE = 0, and the Juja-DLL Interface Specification, section 10.3, does not say what the lanes carry between a link-down and its first training word. |
+| Low-power idle | The top-level idle tests (`dv/top/test_idle.py`) pass with every wake event, the idle cases of the protocol models, IDLE_NAK, an idle request crossing a retry request, a retrain with one end asleep and a core reset of one end while the other sleeps. Two are expected failures: in `idle_last_closing_lost` the far receiver does not count the corrupted last flit before the lanes stop (CRC_FAIL and UNCORRECTABLE read 0 where 1 is due), and in `idle_wake_timeout` the end that stays ACTIVE retrains on its health timer, takes its link-down and sends two null flits with SEQ 0 before its training words start. The channel model restarts SEQ only at training with LIVE = 0, and the Juja-DLL Interface Specification, section 10.3, does not say what the lanes carry between a link-down and its first training word. |
 | Error-rate targets (goodput at one flit in 1,000 failing, flits sent per bad flit, the 400 ns figure) | Not measured. Random and burst errors beyond correction run in `make long` with delivery checked, but no make target measures these figures. |
 | Coverage and formal targets | Not built. |
 | Layout (`make pnr`) and synthesis of the whole `jj_dll` | Not built. `make synth` times each unit on its own with the RAM wrapper as a black box, so RAM paths are not timed. |
