@@ -146,13 +146,43 @@ control_request_lost       Model finding 5 read from its test input: the INIT_DO
 bypass_read_in_flight      Model finding 6 read from its test input: rx_tready raised    Written
                            at 30 offsets around the arrival of the next flit in order
                            behind a stored one
-width                      Every width step under full and light load, with skewed       Not built yet
-                           returning lanes and corrupted countdown headers, and the
-                           longest TX stream stall measured (R3, R5)
-idle                       Idle entry and exit with an exhausted class released late, a  Not built yet
-                           corrupted last closing flit, data offered during the
-                           handshake, a corrupted IDLE_ACK and crossing requests (R2,
-                           S4, S6)
+width_random               SW_WIDTH steps of both ends, each direction on its own,       Written, expected
+                           under full and light load, checking TX_WIDTH, RX_WIDTH,       failure
+                           lane enables, SWITCH_SEQ at both ends and the countdown
+                           on the wire. Long runs at LANES 16, 8 and 4.
+width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written, expected
+                           window (C4)                                                   failure
+width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written, expected
+                           so that one RETRY replaces one countdown header and the       failure
+                           other waits
+width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written, expected
+                           (retrain onto the new width) and the switch flit lost (R5)    failure
+width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written, expected
+                           offset and lock time (R3)                                     failure
+width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written, expected
+                           width kept and the far receiver dropping the lane again       failure
+width_lane_down_countdown  An active lane lost during the countdown, the change          Written, expected
+                           abandoned by the retrain and run again                        failure
+width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written, expected
+                           and up again under full load                                  failure
+idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
+                           TX beat, tx_wake, a late credit release with class 0
+                           exhausted, phy_wake_det or RETRAIN_REQ (R2). In SLEEP both
+                           ends have every lane off, N = U and nothing missing.
+idle_model_case            The idle findings of the protocol models replayed from        Written
+                           dv/tests/cases: data offered behind IDLE_REQ and before
+                           IDLE_ACK (S4), a lost IDLE_ACK (S6) and crossing requests
+                           with one refused
+idle_last_closing_lost     The last closing flit of either end lost after the fact, so   Written, expected
+                           the wake must repair its CREDIT (R2)                          failure
+idle_nak                   IDLE_NAK while the far end streams, a new request after       Written
+                           IDLE_TIME, then sleep
+idle_retry_cross           IDLE_REQ crossing a retry request for a lost flit (C5)        Written
+idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENTRY       Written
+                           while the far end sleeps
+idle_core_reset            Core reset of one end while the other sleeps                  Written
+idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written, expected
+                           a link-down                                                   failure
 retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
                            state kept
 register_sweep             Every mapped address of both ends read in the running link,   Written, without
@@ -160,7 +190,7 @@ register_sweep             Every mapped address of both ends read in the running
                            clamped, unmapped reads zero, traffic afterwards              set conflicts
 =========================  ============================================================  ==================
 
-The width and idle tests wait for those features (Juja-DLL Interface Specification, section 15). The register rules are checked on the register block alone by the registers unit test.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
@@ -175,13 +205,14 @@ C3   The sequence number wraps during a selective  wrap_selective, with the loss
      retry                                         1023 and at 0. The retry controller unit
                                                    test selective_wrap covers the
                                                    transmitter.
-C4   A width change is requested while a go-back   width, with a forced go-back              Not built yet
-     walk runs
-C5   One end requests idle as the other asks for   idle, with a loss forced just before      Not built yet
-     a retry                                       IDLE_REQ
+C4   A width change is requested while a go-back   width_during_goback                       Written,
+     walk runs                                                                               expected
+                                                                                             failure
+C5   One end requests idle as the other asks for   idle_retry_cross, with the far end's      Written
+     a retry                                       last data flit lost as IDLE_REQ leaves
 ===  ============================================  ========================================  =============
 
-Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases. The top-level tests goback_untracked_loss, restart_credit, control_request_lost and bypass_read_in_flight read findings 1, 4, 5 and 6, and a missing input fails them. The WIDTH_REQ half of finding 5 and the five idle findings wait for width changes and idle.
+Each row of the Juja-DLL Design Review names the test that covers it. A counterexample found by the protocol models (make model) becomes a directed case of the test that matches it. The findings of the Juja-DLL Protocol Models, section 7, are written as test inputs in dv/tests/cases, and a missing input fails the test that reads it. The top-level tests goback_untracked_loss, restart_credit, control_request_lost and bypass_read_in_flight read findings 1, 4, 5 and 6. The idle findings are read by idle_model_case, which turns their events into stimulus (the end that requests, the message that is corrupted, where a packet is offered), and by idle_nak, which checks the expectation of model_idle_repeat_early. The WIDTH_REQ half of finding 5 is not read by any test.
 
 4 Cover points
 ==============
@@ -219,7 +250,7 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. ``make measure`` runs the top-level tests measure_latency, measure_goodput and measure_errors through a script in dv/top and prints each figure against its limit, and the figures are recorded in the README.
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. ``make measure`` runs the tests measure_latency, measure_goodput and measure_errors of dv/top/link_tests.py and the tests of dv/top/measure_tests.py through a script in dv/top, prints every figure against its limit, and the figures are recorded in the README.
 
 The error-rate runs make 200 wire flits uncorrectable in each direction, one at a random position in every 1,000 wire flits, while end a sends at full load with 64-byte to 4 KiB packets. Goodput is the rate of new packet slots on the wire in that window against the rate of an error-free window of 8,000 cycles at the same channel delay, and the flits sent per bad flit are the replayed data flits over the data flits that failed. The package channel is 8 cycles each way. The 400 ns round trip is taken as a channel delay of 107 cycles each way, with RETRY_TIMEOUT raised to 320 cycles so that it exceeds the request round trip.
 
@@ -233,10 +264,15 @@ make measure     Error-free goodput, x16, 64 bytes to  At least 98% of 240/256  
 make measure     Goodput with 1 flit in 1,000 failing  At least 95% of error-free  Measured
 make measure     Flits sent per bad flit               Under 1.3                   Measured
 make measure     Goodput at a 400 ns round trip        Reported as a stated limit  Measured
-measure-power    FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Not built yet
-                 5% load
-measure-width    TX stream stall during a width        At most 48 cycles           Not built yet
-                 change under full load
+make measure     TX stream stall during a width        At most 48 cycles           Measured
+                 change under full load, every
+                 single step and direct jumps
+make measure     TX and RX latency at the new width    At most 12 and 16 cycles    Measured
+                 after a narrowing and a widening
+make measure     FEC, CRC and SRAM enables at x2 and   Each under 12% of cycles    Measured
+                 5% load, every stage and bank
+make measure     Share of cycles in SLEEP and wake     Reported, no limit          Measured
+                 time at light load with IDLE_EN
 ===============  ====================================  ==========================  ==================
 
 6 Runs

@@ -254,6 +254,7 @@ class WireFlit:
     outcome: FecOutcome = field(default_factory=FecOutcome)
     sealed: bool = True
     arrive_cycle: int = -1
+    switch: bool = False
 
     @property
     def header(self):
@@ -261,7 +262,7 @@ class WireFlit:
 
     @property
     def data(self):
-        return bool(self.flit >> 31)
+        return bool((self.flit >> 31) & 1)
 
     @property
     def seq(self):
@@ -384,6 +385,15 @@ class WireTap:
         self.live = None
         self.count = 0
 
+        # Width switch, followed from the headers of this direction
+        self.strobes = 0
+        self.wcount_base = None
+        self.requested_width = 0
+        self.switch_at = None
+        self.switch_width = 0
+        self.switches = []
+        self.mask_flits = 0
+
     def reset(self):
         self.framed = False
         self.word_index = 0
@@ -425,6 +435,7 @@ class WireTap:
         """
         garbage = garbage or {}
         out = list(words)
+        self.strobes += 1
         if not lane_en & 1:
             self.reset()
             return out
@@ -448,6 +459,8 @@ class WireTap:
                 for listener in self.epoch_listeners:
                     listener(lane0["live"])
             self.training_seen += 1
+            self.wcount_base = (self.strobes, lane0["wcount"])
+            self.switch_at = None
             self.width = WIDTH_OF_CODE.get(lane0["width"], 0)
             self.framed = self.width > 0
             self.word_index = 0
@@ -456,6 +469,11 @@ class WireTap:
         if not self.framed:
             return out
         self.in_training = False
+        if self.word_index == 0 and self.switch_at == self.count:
+            self.width = self.switch_width
+            self.switch_at = None
+            self.switches.append({"index": self.count, "width": self.width, "cycle": cycle,
+                                  "wcount": self.wcount()})
         width = self.width
         plain = []
         for lane in range(width):
@@ -486,7 +504,15 @@ class WireTap:
         for index, plain in enumerate(self.words):
             for lane in range(width):
                 flit |= plain[lane] << (WORD_BITS * (index * width + lane))
+        # Word slots of scrambler mask alone (section 5.5) are no flit, but
+        # the far receiver frames them and fails them on the CRC
+        if flit == 0:
+            self.mask_flits += 1
+            self.words = []
+            self.word_index = 0
+            return
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error)
+        self._follow_width(record)
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)
         if self.flit_error:
@@ -497,6 +523,28 @@ class WireTap:
         self.flits.append(record)
         for listener in self.listeners:
             listener(record)
+
+
+    def wcount(self):
+        """Wire-word count of the current word slot, from the last training word."""
+        if self.wcount_base is None:
+            return None
+        strobes, wcount = self.wcount_base
+        return (wcount + self.strobes - strobes) % 32
+
+    def _follow_width(self, record):
+        message = record.flit & 0x7FF
+        if message & 0x600:
+            return
+        kind, argument = (message >> 5) & 0xF, message & 0x1F
+        if kind == 2:
+            self.requested_width = WIDTH_OF_CODE.get(argument, 0)
+        elif kind == 4 and argument:
+            self.switch_at = record.index + argument
+            self.switch_width = self.requested_width
+        if self.switches and self.switches[-1]["index"] == record.index:
+            self.switches[-1]["seq"] = record.seq
+            record.switch = True
 
 
 # ============================================================================
@@ -518,6 +566,20 @@ class Direction:
         self.down = {}
         self.words_taken = 0
 
+        # Returning lanes: lock time, new skew and bit offset, lanes that
+        # never lock, and injected wake signals
+        self.lock_cycles = 0
+        self.return_skews = {}
+        self.held = set()
+        self.locking = {}
+        self.enabled = 0
+        self.wake_pulses = 0
+        self.quiet_delay = 0
+        self.lingering = {}
+        self.spoil_last = False
+        self.spoiled = []
+        self.line_cycles = deque([0] * delay)
+
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
         self.skew_values = list(skews)
@@ -526,22 +588,89 @@ class Direction:
     def lane_down(self, lane, cycles):
         self.down[lane] = cycles
 
+    def hold_lane(self, lane, held=True):
+        """A held lane never gains lock at the far PHY."""
+        if held:
+            self.held.add(lane)
+        else:
+            self.held.discard(lane)
+
+    def inject_wake(self, cycles=1):
+        self.wake_pulses = max(self.wake_pulses, cycles)
+
+    def _follow_enables(self, tx_lane_en):
+        rising = tx_lane_en & ~self.enabled
+        falling = self.enabled & ~tx_lane_en
+        if self.spoil_last and falling and not tx_lane_en and self.tap.flits:
+            self.spoil_last = not self._spoil_last_flit()
+        for lane in range(self.lanes):
+            if (falling >> lane) & 1 and self.quiet_delay:
+                self.lingering[lane] = self.quiet_delay
+            if (rising >> lane) & 1:
+                if self.lock_cycles:
+                    self.locking[lane] = self.lock_cycles
+                if lane in self.return_skews:
+                    words, offset = self.return_skews.pop(lane)
+                    self.skews[lane] = LaneDelay(self.rng, words, offset)
+                    self.skew_values[lane] = (words, offset)
+        self.enabled = tx_lane_en
+
     def step(self, cycle, strobe, tx_words, tx_lane_en, wake_req):
         """One core cycle. Returns (valid, words, lane_en, wake) for the far end."""
         words = None
         if strobe:
             self.words_taken += 1
+            self._follow_enables(tx_lane_en)
             garbage = {lane: self.rng.getrandbits(WORD_BITS) for lane in self.down}
+            for lane in self.held:
+                garbage.setdefault(lane, self.rng.getrandbits(WORD_BITS))
             words = self.tap.strobe(cycle, tx_words, tx_lane_en, garbage)
+            for lane in self.lingering:
+                words[lane] = 0
             words = [self.skews[lane].push(words[lane]) for lane in range(self.lanes)]
+
+        # A stopped lane keeps its lock for quiet_delay cycles, carrying zeros
+        up_mask = 0
+        for lane in list(self.lingering):
+            up_mask |= 1 << lane
+            self.lingering[lane] -= 1
+            if self.lingering[lane] <= 0 or (self.enabled >> lane) & 1:
+                del self.lingering[lane]
         down_mask = 0
         for lane in list(self.down):
             down_mask |= 1 << lane
             self.down[lane] -= 1
             if self.down[lane] <= 0:
                 del self.down[lane]
-        self.line.append((strobe, words, tx_lane_en & ~down_mask, wake_req))
+        for lane in list(self.locking):
+            down_mask |= 1 << lane
+            self.locking[lane] -= 1
+            if self.locking[lane] <= 0:
+                del self.locking[lane]
+        for lane in self.held:
+            down_mask |= 1 << lane
+        if self.wake_pulses:
+            wake_req = 1
+            self.wake_pulses -= 1
+        self.line.append((strobe, words, (self.enabled | up_mask) & ~down_mask, wake_req))
+        self.line_cycles.append(cycle)
+        self.line_cycles.popleft()
         return self.line.popleft()
+
+    def _spoil_last_flit(self):
+        """Make the last flit still on the line uncorrectable, after the fact."""
+        record = self.tap.flits[-1]
+        for position, cycle in enumerate(self.line_cycles):
+            strobe, words, lanes, wake = self.line[position]
+            if cycle == record.first_cycle and words is not None:
+                words = list(words)
+                words[0] ^= UNCORRECTABLE
+                self.line[position] = (strobe, words, lanes, wake)
+                record.error = UNCORRECTABLE
+                record.outcome = decode(record.flit ^ UNCORRECTABLE, record.flit)
+                self.spoiled.append(record)
+                return record
+        return None
 
 
 def random_skews(rng, lanes, words_max=SKEW_MAX, offsets=True):

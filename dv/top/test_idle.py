@@ -1,0 +1,69 @@
+# ============================================================================
+# test_idle.py : Low-power idle tests of the two-end link
+# ============================================================================
+
+import pytest
+
+import link_build
+
+DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model_idle_ack_lost",
+               "model_idle_cross_refused"]
+
+# Expected failures on the merged design, each with its reason
+LAST_FLIT_DROPPED = pytest.mark.xfail(
+    reason="the far receiver does not count the corrupted last flit before the lanes stop, so CRC_FAIL "
+           "and UNCORRECTABLE read 0 where 1 is due", strict=False)
+WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
+    reason="after its link-down end a sends two null flits with SEQ 0 before its training words start, "
+           "and the channel model takes them as a SEQ error because it restarts SEQ only at LIVE = 0 training",
+    strict=False)
+
+
+def run(testcase, **env):
+    link_build.run(testcase, **DEFAULT, module="idle_tests",
+                   extra_env={key: str(value) for key, value in env.items()})
+
+
+@pytest.mark.parametrize("event", ["beat", "tx_wake", "credit", "wake_det", "retrain_req"])
+def test_idle_wake(event):
+    run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=2)
+
+
+@LAST_FLIT_DROPPED
+@pytest.mark.parametrize("end", ["a", "b"])
+def test_idle_last_closing_lost(end):
+    run("idle_last_closing_lost", JJ_END=end)
+
+
+@pytest.mark.parametrize("case", MODEL_CASES)
+def test_idle_model_case(case):
+    run("idle_model_case", JJ_CASE=case)
+
+
+def test_idle_nak():
+    run("idle_nak")
+
+
+def test_idle_retry_cross():
+    run("idle_retry_cross")
+
+
+@pytest.mark.parametrize("trigger", ["request", "health"])
+def test_idle_retrain_one_asleep(trigger):
+    run("idle_retrain_one_asleep", JJ_TRIGGER=trigger)
+
+
+def test_idle_core_reset():
+    run("idle_core_reset")
+
+
+@WAKE_TIMEOUT_SEQ
+def test_idle_wake_timeout():
+    run("idle_wake_timeout")
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("event", ["beat", "tx_wake", "credit", "wake_det", "retrain_req"])
+def test_idle_wake_long(event):
+    run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=12)
