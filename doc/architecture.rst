@@ -281,7 +281,7 @@ jj_idle_ctl   Quiet timer, IDLE_REQ, IDLE_ACK and IDLE_NAK, the drain before
               wake events
 ============  ================================================================
 
-An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 8-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
+An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 8-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. SLEEP is entered only after both lane conditions have held for 8 cycles in which no flit entered or left the builder, the receive pipeline or the reorder output, so no unit on the datapath clock stops with a flit inside it. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
 
 Power is controlled by explicit enables. Each stage of the transmit CRC and RS engines and of the receive FEC and CRC engines has its own enable, asserted only in a cycle in which that stage takes a flit that needs it, and its own clock gate (section 6). Each SRAM bank has an access enable and a sleep input, and each lane has transmit and receive enables towards the PHY. The power manager stops the datapath clock and puts every SRAM bank to sleep with ``datapath_sleep``. Every engine stage enable and bank access enable is counted by an activity counter in the registers, so the power figures can be measured over APB.
 

@@ -37,6 +37,7 @@ module jj_idle_ctl
     input logic phy_wake_det,
     input logic wire_flit,
     input logic flit_sent,
+    input logic datapath_busy,
     input seq_t rx_ack,
 
     // Trusted peer header
@@ -68,6 +69,8 @@ module jj_idle_ctl
   localparam int unsigned DRAIN_FLITS = LANE_FIFO_DEPTH + 8;
   localparam int unsigned FLIT_COUNT_BITS = $clog2(CLOSING_FLITS + 1);
   localparam int unsigned WAKE_SETTLE = 8;
+  localparam int unsigned DATAPATH_DRAIN = 8;
+  localparam int unsigned DRAIN_BITS = $clog2(DATAPATH_DRAIN + 1);
   localparam int unsigned SETTLE_BITS = $clog2(WAKE_SETTLE + 1);
 
   typedef enum logic [1:0] {
@@ -280,7 +283,24 @@ module jj_idle_ctl
     end
   end
 
-  assign sleep = entry && tx_quiet && lanes_stopped && rx_quiet;
+  // Sleep stops the datapath clock, so it waits until the last flit has left
+  // the builder, the receive pipeline and the reorder output. A unit stopped
+  // with a flit inside would hold its valid outputs high towards the units
+  // on the core clock. DATAPATH_DRAIN covers the longest run from a busy
+  // signal to the last register that it loads.
+  logic [DRAIN_BITS-1:0] datapath_quiet;
+  logic                  datapath_drained;
+
+  always_ff @(posedge clk) begin
+    if (rst || !(entry && tx_quiet && lanes_stopped && rx_quiet) || datapath_busy) begin
+      datapath_quiet <= '0;
+    end else if (!datapath_drained) begin
+      datapath_quiet <= datapath_quiet + 1'b1;
+    end
+  end
+
+  assign datapath_drained = datapath_quiet == DRAIN_BITS'(DATAPATH_DRAIN);
+  assign sleep = entry && tx_quiet && lanes_stopped && rx_quiet && datapath_drained;
 
   // ==========================================================================
   // Wake

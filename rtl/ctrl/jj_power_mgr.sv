@@ -61,6 +61,7 @@ module jj_power_mgr
     input logic tx_tvalid,
     input logic tx_wake,
     input logic return_pending,
+    input logic datapath_busy,
     input seq_t rx_ack,
 
     // Link state for the units
@@ -474,6 +475,7 @@ module jj_power_mgr
       .phy_wake_det  (phy_wake_det),
       .wire_flit     (wire_flit),
       .flit_sent     (flit_sent),
+      .datapath_busy (datapath_busy),
       .rx_ack        (rx_ack),
       .peer_valid    (peer.valid),
       .peer_data     (peer.hdr.data),

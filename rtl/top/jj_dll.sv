@@ -439,6 +439,12 @@ module jj_dll
   // Power and link manager
   // ==========================================================================
 
+  // Flits moving through the units on the datapath clock
+  logic datapath_busy;
+
+  assign datapath_busy = replay.new_take || replay.rep_valid || enc.valid || rx_flit.valid ||
+      peer.valid || rob.wr_valid || rx_payload.valid;
+
   jj_power_mgr #(
       .LANES(LANES),
       .DEPTH(DEPTH)
@@ -480,6 +486,7 @@ module jj_dll
       .tx_tvalid          (tx_tvalid),
       .tx_wake            (tx_wake),
       .return_pending     (return_pending),
+      .datapath_busy      (datapath_busy),
       .rx_ack             (rx_local.ack),
       .link_down          (link_down),
       .link_active        (link_active),

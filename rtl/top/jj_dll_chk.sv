@@ -7,7 +7,8 @@ module jj_dll_chk (
     input logic rst,
     input logic datapath_sleep,
     input logic datapath_open_q,
-    input logic datapath_open
+    input logic datapath_open,
+    input logic datapath_busy
 );
 
   // Set one cycle after reset, so $past never looks into the time before it
@@ -32,6 +33,10 @@ module jj_dll_chk (
   gate_open_when_awake :
   assert property (armed_q && !$past(datapath_sleep) |-> datapath_open);
 
+  // A unit stopped with a flit inside would hold its valid outputs high
+  gate_closed_only_when_quiet :
+  assert property (datapath_sleep |-> !datapath_busy);
+
   gate_open_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) rst |-> datapath_open);
 
@@ -42,5 +47,6 @@ bind jj_dll jj_dll_chk u_jj_dll_chk (
     .rst            (rst),
     .datapath_sleep (datapath_sleep),
     .datapath_open_q(datapath_open_q),
-    .datapath_open  (datapath_open)
+    .datapath_open  (datapath_open),
+    .datapath_busy  (datapath_busy)
 );

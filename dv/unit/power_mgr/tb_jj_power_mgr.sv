@@ -73,6 +73,7 @@ module tb_jj_power_mgr
     input  logic        tx_tvalid,
     input  logic        tx_wake,
     input  logic        return_pending,
+    input  logic        datapath_busy,
     input  logic [ 9:0] rx_ack,
 
     output logic       link_down,
@@ -174,6 +175,7 @@ module tb_jj_power_mgr
       .tx_tvalid          (tx_tvalid),
       .tx_wake            (tx_wake),
       .return_pending     (return_pending),
+      .datapath_busy      (datapath_busy),
       .rx_ack             (rx_ack),
       .link_down          (link_down),
       .link_active        (link_active),

@@ -36,6 +36,7 @@ CTL_IDLE_REQ, CTL_IDLE_ACK, CTL_IDLE_NAK, CTL_RETRAIN = 5, 6, 7, 8
 TRAIN_SEQUENCES = 64
 SEQUENCE_WORDS = 8
 ALIGN_CYCLES = 150
+DATAPATH_DRAIN = 8
 CLASSES = 4
 
 
@@ -196,6 +197,7 @@ class PowerBench:
         dut.tx_tvalid.value = 0
         dut.tx_wake.value = 0
         dut.return_pending.value = 0
+        dut.datapath_busy.value = 0
         dut.rx_ack.value = 0x3FF
 
     async def step(self):
@@ -1034,6 +1036,35 @@ async def idle_crossing(dut):
     bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
     await bench.run_until(lambda: (CTL_IDLE_NAK, 0) in bench.stamped, 200, "IDLE_NAK")
     assert int(dut.hold_new.value) == 0 and int(dut.width_busy.value) == 1
+
+
+@cocotb.test()
+async def idle_sleep_after_datapath(dut):
+    """SLEEP, and with it the datapath sleep, waits until the datapath has
+    been quiet for DATAPATH_DRAIN cycles after both lane conditions hold."""
+    bench = PowerBench(dut, 35)
+    await idle_up(bench)
+    far_answers(bench, CTL_IDLE_ACK)
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 3000, "IDLE_ENTRY")
+    dut.idle_en.value = 0
+    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 1000, "transmit lanes asleep")
+
+    # The last far flit is still on its way through the datapath
+    bench.force = {"datapath_busy": 1}
+    far_sleeps(bench)
+    await bench.run(40)
+    assert bench.state() == IDLE_ENTRY and int(dut.datapath_sleep.value) == 0
+    assert int(dut.phy_rx_lane_en.value) == 0
+    bench.force = {}
+    dut.datapath_busy.value = 0
+    quiet = bench.cycle
+    await bench.run_until(lambda: bench.state() == SLEEP, 100, "SLEEP")
+    assert bench.cycle - quiet >= DATAPATH_DRAIN, "slept before the datapath was quiet"
+    await bench.step()
+    assert int(dut.datapath_sleep.value) == 1 and bench.counts["idle_enter"] == 1
+    await pulse(bench, tx_wake=1)
+    await wake_to_active(bench, True)
 
 
 @cocotb.test()
