@@ -42,6 +42,7 @@ module jj_lane_rx_tb
     input  logic [WIDTH_CODE_BITS-1:0] rx_width,
     input  logic [WIDTH_CODE_BITS-1:0] rx_width_next,
     input  logic                       rx_switch_arm,
+    output logic                       rx_switch_placed,
     output logic                       rx_switch,
     output logic                       rx_switch_seq_valid,
     output logic [       SEQ_BITS-1:0] rx_switch_seq,
@@ -87,6 +88,7 @@ module jj_lane_rx_tb
   assign ctl.tx_width_next   = width_e'(tx_width);
   assign ctl.tx_switch_arm   = 1'b0;
 
+  assign rx_switch_placed    = ctl.rx_switch_placed;
   assign rx_switch           = ctl.rx_switch;
   assign rx_switch_seq_valid = ctl.rx_switch_seq_valid;
   assign rx_switch_seq       = ctl.rx_switch_seq;
@@ -104,17 +106,18 @@ module jj_lane_rx_tb
   jj_lane_tx #(
       .LANES(LANES)
   ) u_lane_tx (
-      .clk          (clk),
-      .rst          (rst),
-      .link_down    (1'b0),
-      .enc          (enc),
-      .stamp        (stamp),
-      .ctl          (ctl),
-      .phy_tx_data  (phy_tx_data),
-      .phy_tx_strobe(phy_tx_strobe),
-      .flit_sent    (flit_sent),
-      .replay_sent  (replay_sent),
-      .null_sent    (null_sent)
+      .clk           (clk),
+      .rst           (rst),
+      .link_down     (1'b0),
+      .enc           (enc),
+      .stamp         (stamp),
+      .ctl           (ctl),
+      .phy_tx_data   (phy_tx_data),
+      .phy_tx_strobe (phy_tx_strobe),
+      .phy_tx_lane_en({LANES{1'b1}}),
+      .flit_sent     (flit_sent),
+      .replay_sent   (replay_sent),
+      .null_sent     (null_sent)
   );
 
   jj_lane_rx #(
