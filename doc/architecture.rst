@@ -162,6 +162,9 @@ A trusted header reaches the peer interface a fixed 6 cycles (``PEER_LATENCY``) 
 ===================  =============================================================
 Signal               Cycle
 ===================  =============================================================
+rx_switch_placed     High from the cycle after a header places the switch to the
+                     cycle after the arm falls. The power manager then stops
+                     watching the leaving lanes of a narrowing for a lost lane.
 rx_switch            The cycle in which the last flit at the old width is presented
                      on the flit output (valid or dropped). The framing takes the
                      first word of the switch flit at rx_width_next from this cycle
@@ -172,6 +175,8 @@ rx_switch_seq_valid  One cycle, with rx_switch_seq set to the SEQ of the first
                      switch flit or, if that flit failed, to the first trusted flit
                      after it.
 ===================  =============================================================
+
+While the count runs, lane receive holds the lane-up of every leaving lane of a narrowing high, because the far transmitter disables those lanes at the switch flit and their last words at the old width can still be in the deskew lines. The hold ends with the last flit at the old width, and the deskew then drains as described above.
 
 The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en, so a disabled lane holds all of them still.
 

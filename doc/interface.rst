@@ -634,6 +634,8 @@ A change is started only in ACTIVE, with no other change in progress, no idle re
 
 The transmitter sends WIDTH_REQ with the new width. The far receiver answers WIDTH_GRANT with the same width at once. On the grant the transmitter runs the countdown (section 8.4), and after the switch flit it disables the lanes that are no longer used. The receiver disables them after the switch flit.
 
+The far PHY can report the leaving lanes down while their last words at the old width still wait in the receiver's deskew. Once a trusted countdown header has placed the switch flit, the leaving lanes are therefore no longer active receive lanes (section 10.1), and the receiver keeps taking their words up to the switch flit whatever phy_rx_lane_up shows. A receiver that has placed no switch still treats a leaving lane that goes down as a lost lane.
+
 8.3 Widening
 ------------
 

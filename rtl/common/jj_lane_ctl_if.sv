@@ -32,6 +32,7 @@ interface jj_lane_ctl_if;
   // rx_switch_seq_valid the recorded switch sequence number
   width_e                            rx_width_next;
   logic                              rx_switch_arm;
+  logic                              rx_switch_placed;
   logic                              rx_switch;
   logic                              rx_switch_seq_valid;
   seq_t                              rx_switch_seq;
@@ -54,6 +55,7 @@ interface jj_lane_ctl_if;
       input rx_ts_live,
       output rx_width_next,
       output rx_switch_arm,
+      input rx_switch_placed,
       input rx_switch,
       input rx_switch_seq_valid,
       input rx_switch_seq
@@ -78,6 +80,7 @@ interface jj_lane_ctl_if;
       output rx_ts_live,
       input rx_width_next,
       input rx_switch_arm,
+      output rx_switch_placed,
       output rx_switch,
       output rx_switch_seq_valid,
       output rx_switch_seq

@@ -239,6 +239,7 @@ module jj_power_mgr
   logic health_hit;
   logic crc_hit;
   logic lane_lost;
+  logic [LANES-1:0] watched_lanes;
   logic ts_in_flits;
   logic own_retrain;
   logic peer_retrain;
@@ -256,7 +257,7 @@ module jj_power_mgr
   assign train_timeout_hit = training && train_timeout != '0 && train_timer >= train_timeout;
   assign health_hit        = health_run && health_timeout != '0 && health_timer >= health_timeout;
   assign crc_hit           = linked && crc_threshold != '0 && crc_count >= crc_threshold;
-  assign lane_lost         = running && peer_flits && (peer_mask & ~phy_rx_lane_up) != '0;
+  assign lane_lost         = running && peer_flits && (watched_lanes & ~phy_rx_lane_up) != '0;
   assign ts_in_flits       = peer_flits && (peer_mask & rx_ts_lanes) != '0;
 
   assign own_retrain       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
@@ -437,6 +438,9 @@ module jj_power_mgr
   );
 
   assign lane.rx_width_next = rx_width_next;
+
+  // Leaving lanes of a placed narrowing are no longer watched for lane loss
+  assign watched_lanes = lane.rx_switch_placed ? peer_mask & width_mask(rx_width_next) : peer_mask;
   assign width_busy = width_tx_busy;
 
   // ==========================================================================

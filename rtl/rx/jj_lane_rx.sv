@@ -46,6 +46,8 @@ module jj_lane_rx
   // reset. The rotation clock runs for each valid word of a lane that is up,
   // and the line clock one cycle after it, in step with the deskew input.
 
+  logic [LANES-1:0] lane_up;
+  logic [LANES-1:0] lane_held;
   logic [LANES-1:0] lane_clk_en;
   logic [LANES-1:0] rotate_clk_en;
   logic [LANES-1:0] line_clk_en;
@@ -59,8 +61,8 @@ module jj_lane_rx
       rotate_clk_en <= '0;
       line_clk_en   <= '0;
     end else begin
-      lane_clk_en   <= phy_rx_lane_up;
-      rotate_clk_en <= phy_rx_valid ? phy_rx_lane_up : '0;
+      lane_clk_en   <= lane_up;
+      rotate_clk_en <= phy_rx_valid ? lane_up : '0;
       line_clk_en   <= rotate_clk_en;
     end
   end
@@ -117,7 +119,7 @@ module jj_lane_rx
         .rst         (rst),
         .lane_clk    (lane_clk[lane]),
         .rotate_clk  (rotate_clk[lane]),
-        .lane_up     (phy_rx_lane_up[lane]),
+        .lane_up     (lane_up[lane]),
         .in_valid    (phy_rx_valid),
         .in_word     (phy_rx_data[lane*WORD_BITS+:WORD_BITS]),
         .window_valid(window_valid),
@@ -370,6 +372,22 @@ module jj_lane_rx
   end
 
   assign ctl.rx_switch = switch_q;
+
+  // The far transmitter disables the leaving lanes of a narrowing at the
+  // switch flit, while their last words at the old width may still wait in
+  // the deskew lines. They count as up until the switch to keep those words.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_held[lane] = counting && data_lanes[lane] && (1 << ctl.rx_width_next) <= lane;
+    end
+  end
+
+  assign lane_up = phy_rx_lane_up | lane_held;
+
+  // The leaving lanes of a narrowing may go down before the switch flit
+  // reaches the destriper, so the power manager stops watching them once a
+  // header has placed the switch
+  assign ctl.rx_switch_placed = counting || switched;
 
   // ==========================================================================
   // Switch sequence number

@@ -505,6 +505,8 @@ class SwitchHarness(PeerHarness):
         self.seq_seen = []
         self.want_seq = None
         self.after_switch = None
+        self.drop_to = None
+        self.placed = False
 
     def next_flit(self, count=None, switch=False):
         hdr = self.rng.getrandbits(21) << 11
@@ -512,6 +514,8 @@ class SwitchHarness(PeerHarness):
         flit = (self.rng.getrandbits(lm.FLIT_BITS) & ~0xFFFFFFFF) | hdr
         if switch:
             self.after_switch = 0
+            if self.drop_to is not None:
+                self.lane_up &= mask(self.drop_to)
         trusted = count not in self.lost
         if self.after_switch is not None:
             trusted = self.after_switch >= self.fail_after
@@ -553,8 +557,11 @@ class SwitchHarness(PeerHarness):
     def sample(self):
         super().sample()
         dut = self.dut
+        if self.arm and int(dut.rx_switch_placed.value):
+            self.placed = True
         if int(dut.rx_switch.value):
             assert self.arm, "rx_switch while not armed"
+            assert self.placed, "rx_switch without rx_switch_placed"
             self.switch_seen += 1
             self.switch_cycle = self.cycle
             # Power manager: new width in force and the arm dropped
@@ -582,6 +589,7 @@ class SwitchHarness(PeerHarness):
         self.seq_seen = []
         seen = self.switch_seen
         self.width_next = width
+        self.placed = False
         self.arm = 1
         self.peer.switch_to = width
         self.blind = self.resync = not expect
@@ -753,6 +761,35 @@ async def latest_usable_header(dut):
         harness.lost = set()
         await harness.switch(lanes)
     dut._log.info("stats %s", dict(harness.stats))
+
+
+@cocotb.test()
+async def leaving_lanes_drop_early(dut):
+    """The far transmitter disables the leaving lanes at the switch flit.
+
+    The leaving lanes are the earliest, so their last words at the old width
+    still wait in the deskew lines when their lock goes, and every flit must
+    still arrive.
+    """
+    harness = SwitchHarness(dut, seed=222)
+    lanes = harness.lanes
+    narrow = max(2, lanes // 4)
+    await harness.start()
+    harness.lane_up = mask(lanes)
+    for lane in range(lanes):
+        harness.place(lane, lm.SKEW_MAX - 1 if lane < narrow else 0)
+    harness.valid = lm.strobe_pattern(harness.rng, "gap16")
+    await harness.train(lanes)
+    await harness.run(200)
+    for width in (narrow, lanes // 2):
+        harness.drop_to = width
+        await harness.switch(width)
+        harness.drop_to = None
+        await harness.check_latency(width)
+        await harness.widen(lanes)
+        await harness.switch(lanes)
+    dut._log.info("stats %s", dict(harness.stats))
+    assert not harness.stats["dropped"]
 
 
 # ============================================================================

@@ -54,6 +54,7 @@ module tb_jj_power_mgr
     input  logic [          9:0] tx_switch_seq,
     output logic [          2:0] rx_width_next,
     output logic                 rx_switch_arm,
+    input  logic                 rx_switch_placed,
     input  logic                 rx_switch,
     input  logic                 rx_switch_seq_valid,
     input  logic [          9:0] rx_switch_seq,
@@ -120,6 +121,7 @@ module tb_jj_power_mgr
   assign lane.tx_switch_seq       = tx_switch_seq;
   assign rx_width_next            = lane.rx_width_next;
   assign rx_switch_arm            = lane.rx_switch_arm;
+  assign lane.rx_switch_placed    = rx_switch_placed;
   assign lane.rx_switch           = rx_switch;
   assign lane.rx_switch_seq_valid = rx_switch_seq_valid;
   assign lane.rx_switch_seq       = rx_switch_seq;

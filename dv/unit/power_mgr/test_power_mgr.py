@@ -188,6 +188,7 @@ class PowerBench:
         dut.tx_switch.value = 0
         dut.tx_switch_seq.value = 0
         dut.rx_switch.value = 0
+        dut.rx_switch_placed.value = 0
         dut.rx_switch_seq_valid.value = 0
         dut.rx_switch_seq.value = 0
         dut.replay_empty.value = 1
@@ -778,6 +779,49 @@ async def width_receive_changes(dut):
     await bench.run_until(lambda: int(dut.phy_rx_lane_en.value) == lane_mask(1), 3500,
                           "returning lanes disabled")
     assert not bench.stamped and bench.state() == ACTIVE
+
+
+@cocotb.test()
+async def width_leaving_lanes(dut):
+    """Leaving lanes of a narrowing that go down before the switch flit start
+    no retrain once the switch is placed, and do before."""
+    bench = PowerBench(dut, 24)
+    top = bench.lanes.bit_length() - 1
+    peer = Peer(bench.rng, top)
+    await bench.start(peer, 1)
+    await bring_up(bench, 1, top, 2)
+    everything = (1 << bench.lanes) - 1
+
+    # Placed switch: the far transmitter drops lanes 2 and up early
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, 1) in bench.stamped, 200, "WIDTH_GRANT")
+    dut.rx_switch_placed.value = 1
+    await bench.run(5)
+    bench.lane_up = lane_mask(1)
+    await bench.run(30)
+    assert bench.state() == ACTIVE and bench.events["retrain"] == 0
+    await pulse(bench, rx_switch=1, rx_switch_seq_valid=1, rx_switch_seq=0x0F0)
+    dut.rx_switch_placed.value = 0
+    peer.width = 1
+    await bench.run(30)
+    assert bench.state() == ACTIVE and bench.events["retrain"] == 0
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(1)
+    bench.lane_up = everything
+
+    # Without a placed switch the same loss is a lost lane
+    bench.send(control_msg(CTL_WIDTH_REQ, top))
+    bench.extra_aligned = lane_mask(top)
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, top) in bench.stamped, 400, "grant")
+    await pulse(bench, rx_switch=1)
+    peer.width = top
+    bench.extra_aligned = 0
+    await bench.run(10)
+    bench.send(control_msg(CTL_WIDTH_REQ, 1))
+    await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 1, 200, "arm")
+    bench.lane_up = lane_mask(1)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 100, "RETRAIN on a leaving lane")
+    bench.lane_up = everything
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
 
 
 @cocotb.test()
