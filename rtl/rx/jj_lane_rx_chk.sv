@@ -23,8 +23,10 @@ module jj_lane_rx_chk
     input logic   [MAX_LANES-1:0] rx_aligned,
     input logic                   peer_valid,
     input logic                   switch_arm,
+    input logic                   switch_placed,
     input logic                   switch_pulse,
-    input logic                   switch_seq_valid
+    input logic                   switch_seq_valid,
+    input logic   [    LANES-1:0] lane_held
 );
 
   default clocking @(posedge clk);
@@ -134,6 +136,27 @@ module jj_lane_rx_chk
   seq_after_switch :
   assert property (switch_seq_valid |-> seq_owed);
 
+  placed_when_armed :
+  assert property (switch_placed |-> $past(switch_arm));
+
+  switch_placed_first :
+  assert property (switch_pulse |-> switch_placed);
+
+  // Only leaving lanes of a placed narrowing are held up
+  held_when_placed :
+  assert property (lane_held != '0 |-> switch_placed);
+
+  logic [LANES-1:0] next_lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      next_lanes[lane] = lane < width_lanes(rx_width_next);
+    end
+  end
+
+  held_lanes_leave :
+  assert property ((lane_held & next_lanes) == '0);
+
   // ==========================================================================
   // Status
   // ==========================================================================
@@ -162,6 +185,8 @@ bind jj_lane_rx jj_lane_rx_chk #(
     .rx_aligned      (ctl.rx_aligned),
     .peer_valid      (peer.valid),
     .switch_arm      (ctl.rx_switch_arm),
+    .switch_placed   (ctl.rx_switch_placed),
     .switch_pulse    (ctl.rx_switch),
-    .switch_seq_valid(ctl.rx_switch_seq_valid)
+    .switch_seq_valid(ctl.rx_switch_seq_valid),
+    .lane_held       (lane_held)
 );
