@@ -96,8 +96,7 @@ ack_lost_at_window_full    The sender at window full behind a stalled receiver, 
                            with DEPTH 256 sending to DEPTH 64, where the window is 64
                            (R10)
 single_class               All traffic in one class at full rate (R7)                    Written
-credit_release_next_cycle  Credits released in the cycle after delivery                  Written, expected
-                                                                                         failure
+credit_release_next_cycle  Credits released in the cycle after delivery                  Written
 skew_offsets               Lane skew of 0 to 8 words and random bit offsets at           Written
                            bring-up
 lossy                      Burst errors beyond correction, every packet recovered by     Written, long
@@ -138,33 +137,34 @@ wrap_selective             Selective retries with the loss at SEQ 1023 on the fi
                            and at SEQ 0 on the second, one request and one replay each
                            (C3)
 goback_untracked_loss      Model finding 1 read from its test input: five losses, a      Written
-                           walk flit lost again, ACK and H while the go-back timer runs,
-                           the repeated go-back (S2)
+                           walk flit lost again, ACK and H while the go-back timer
+                           runs, the repeated go-back (S2)
 control_request_lost       Model finding 5 read from its test input: the INIT_DONE       Written
                            request of end a lost, end b repeating its own after
                            RETRY_TIMEOUT and end a answering it
 bypass_read_in_flight      Model finding 6 read from its test input: rx_tready raised    Written
                            at 30 offsets around the arrival of the next flit in order
                            behind a stored one
-width_random               SW_WIDTH steps of both ends, each direction on its own,       Written, expected
-                           under full and light load, checking TX_WIDTH, RX_WIDTH,       failure
+width_random               SW_WIDTH steps of both ends, each direction on its own,       Written
+                           under full and light load, checking TX_WIDTH, RX_WIDTH,
                            lane enables, SWITCH_SEQ at both ends and the countdown
                            on the wire. Long runs at LANES 16, 8 and 4.
-width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written, expected
-                           window (C4)                                                   failure
-width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written, expected
-                           so that one RETRY replaces one countdown header and the       failure
+width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written
+                           window (C4)
+width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written
+                           so that one RETRY replaces one countdown header and the
                            other waits
-width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written, expected
-                           (retrain onto the new width) and the switch flit lost (R5)    failure
-width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written, expected
-                           offset and lock time (R3)                                     failure
-width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written, expected
-                           width kept and the far receiver dropping the lane again       failure
+width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written, every
+                           (retrain onto the new width) and the switch flit lost (R5)    header case an
+                                                                                         expected failure
+width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written
+                           offset and lock time (R3)
+width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written
+                           width kept and the far receiver dropping the lane again
 width_lane_down_countdown  An active lane lost during the countdown, the change          Written, expected
                            abandoned by the retrain and run again                        failure
-width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written, expected
-                           and up again under full load                                  failure
+width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
+                           and up again under full load
 idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
                            TX beat, tx_wake, a late credit release with class 0
                            exhausted, phy_wake_det or RETRAIN_REQ (R2). In SLEEP both
@@ -205,9 +205,8 @@ C3   The sequence number wraps during a selective  wrap_selective, with the loss
      retry                                         1023 and at 0. The retry controller unit
                                                    test selective_wrap covers the
                                                    transmitter.
-C4   A width change is requested while a go-back   width_during_goback                       Written,
-     walk runs                                                                               expected
-                                                                                             failure
+C4   A width change is requested while a go-back   width_during_goback                       Written
+     walk runs
 C5   One end requests idle as the other asks for   idle_retry_cross, with the far end's      Written
      a retry                                       last data flit lost as IDLE_REQ leaves
 ===  ============================================  ========================================  =============
