@@ -457,7 +457,7 @@ Each transmitter keeps a 5-bit wire-word count that advances in every strobe cyc
 
 A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns. phy_rx_lane_up low clears the alignment and deskew of its lane.
 
-The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed. Delays never shrink while any lane stays deskewed. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
+The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed. When the latest lane leaves, as in a narrowing, the delays shrink to what the remaining lanes need. A word slot without a PHY word then passes the next stored word of every lane, so no word is lost, and at 64 GT/s a shrink of 8 words ends within 128 cycles. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
 
 A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
 
