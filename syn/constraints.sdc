@@ -37,7 +37,12 @@ if {[llength [get_ports -quiet apb_clk]]} {
 set input_max   0.30
 set input_min   0.02
 set output_max  0.30
-set output_min  -0.01
+
+# The minimum output delay is the same 18.75 ps (1% of the core period) on
+# both clocks. It stands for the hold time and clock skew of the capturing
+# flop, which do not grow with a slower clock, so 1% of the APB period
+# (100 ps) would be no real receiver's requirement.
+set output_min  [expr {-0.01 * $core_period}]
 
 # Ports of one direction that match any pattern (keep 1) or none (keep 0)
 proc ports_matching {direction patterns keep} {
@@ -71,7 +76,7 @@ proc constrain_ports {clock period inputs outputs} {
   }
   if {[llength $outputs]} {
     set_output_delay -clock $clock -max [expr {$output_max * $period}] $outputs
-    set_output_delay -clock $clock -min [expr {$output_min * $period}] $outputs
+    set_output_delay -clock $clock -min $output_min $outputs
   }
 }
 
