@@ -167,12 +167,24 @@ module jj_idle_ctl
   // Handshake
   // ==========================================================================
 
+  logic                  agree_now;
   logic                  ack_seen;
   logic                  answering;
   logic [RETRY_BITS-1:0] repeat_timer;
 
-  assign agree = (mode == MODE_ASK && (idle_ack_rx || (check && accept))) ||
+  assign agree_now = (mode == MODE_ASK && (idle_ack_rx || (check && accept))) ||
       (mode == MODE_ANSWER && ack_done);
+
+  // Agreement is registered before the state machine, because its inputs
+  // include the scheduler's take and the receiver ACK, and the state machine
+  // drives the lane transmit switch arm in the same cycle.
+  always_ff @(posedge clk) begin
+    if (rst || drop) begin
+      agree <= 1'b0;
+    end else begin
+      agree <= agree_now;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst || drop) begin
@@ -189,7 +201,7 @@ module jj_idle_ctl
           end
         end
         MODE_ASK: begin
-          if (agree) begin
+          if (agree_now) begin
             mode      <= MODE_AGREED;
             ack_seen  <= idle_ack_rx;
             answering <= !idle_ack_rx;
@@ -198,7 +210,7 @@ module jj_idle_ctl
           end
         end
         MODE_ANSWER: begin
-          if (agree) begin
+          if (agree_now) begin
             mode      <= MODE_AGREED;
             answering <= 1'b1;
           end
