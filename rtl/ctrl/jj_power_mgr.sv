@@ -239,6 +239,7 @@ module jj_power_mgr
   logic health_hit;
   logic crc_hit;
   logic lane_lost;
+  logic [LANES-1:0] lane_up_q;
   logic ts_in_flits;
   logic own_retrain;
   logic peer_retrain;
@@ -256,13 +257,23 @@ module jj_power_mgr
   assign train_timeout_hit = training && train_timeout != '0 && train_timer >= train_timeout;
   assign health_hit        = health_run && health_timeout != '0 && health_timer >= health_timeout;
   assign crc_hit           = linked && crc_threshold != '0 && crc_count >= crc_threshold;
-  assign lane_lost         = running && peer_flits && (peer_mask & ~phy_rx_lane_up) != '0;
+  assign lane_lost         = running && peer_flits && (peer_mask & ~lane_up_q) != '0;
   assign ts_in_flits       = peer_flits && (peer_mask & rx_ts_lanes) != '0;
 
   assign own_retrain       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
   assign peer_retrain      = linked && (retrain_rx || ts_in_flits);
   assign peer_joined       = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);
   assign train_done        = final_sequence && sequence_end;
+
+  // A lost lane retrains one cycle late. The PHY port would otherwise reach
+  // the lane transmit switch arm through the state machine in one cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lane_up_q <= '0;
+    end else begin
+      lane_up_q <= phy_rx_lane_up;
+    end
+  end
 
   // ==========================================================================
   // CONTROL requests
