@@ -545,19 +545,6 @@ module jj_dll
   // Framing errors are levels held until link-down, and interrupt on the rise
   assign tx_fatal = tx_desc_error || tx_frame_error;
 
-  // The replay bank enables leave the retry controller unregistered, so the
-  // activity counters take them one cycle late to keep the counter carry off
-  // the new-flit path.
-  logic [REPLAY_BANKS-1:0] replay_bank_count;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      replay_bank_count <= '0;
-    end else begin
-      replay_bank_count <= replay_bank_en;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
       tx_fatal_q   <= 1'b0;
@@ -649,7 +636,7 @@ module jj_dll
       .irq           (irq),
       .event_count   (event_count),
       .engine_en     (engine_en),
-      .replay_bank_en(replay_bank_count),
+      .replay_bank_en(replay_bank_en),
       .rob_bank_en   (rob_bank_en)
   );
 

@@ -23,7 +23,7 @@ module jj_replay_buf
     jj_peer_if.dst      peer,
     jj_replay_if.buffer replay,
 
-    // Bank enables
+    // Bank enables, one cycle late for the activity counters
     output logic [BANKS-1:0] bank_en,
     output logic [BANKS-1:0] bank_sleep,
 
@@ -39,6 +39,7 @@ module jj_replay_buf
 
   localparam int unsigned BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1;
 
+  logic     [    BANKS-1:0]               bank_access;
   logic     [    BANKS-1:0]               bank_we;
   logic     [    BANKS-1:0][ROW_BITS-1:0] bank_addr;
   payload_t                               bank_rdata  [BANKS];
@@ -67,7 +68,7 @@ module jj_replay_buf
       .rep_valid     (replay.rep_valid),
       .rep_seq       (replay.rep_seq),
       .rep_take      (replay.rep_take),
-      .bank_en       (bank_en),
+      .bank_en       (bank_access),
       .bank_we       (bank_we),
       .bank_addr     (bank_addr),
       .bank_sleep    (bank_sleep),
@@ -93,13 +94,23 @@ module jj_replay_buf
         .WIDTH(PAYLOAD_BITS)
     ) u_sram (
         .clk  (clk),
-        .en   (bank_en[b]),
+        .en   (bank_access[b]),
         .we   (bank_we[b]),
         .addr (bank_addr[b]),
         .wdata(replay.new_payload),
         .rdata(bank_rdata[b]),
         .sleep(bank_sleep[b])
     );
+  end
+
+  // The macro enables come from the new-flit take in the same cycle, so
+  // only a registered copy leaves the unit.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bank_en <= '0;
+    end else begin
+      bank_en <= bank_access;
+    end
   end
 
   // ==========================================================================

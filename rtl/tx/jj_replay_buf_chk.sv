@@ -71,6 +71,6 @@ bind jj_replay_buf jj_replay_buf_chk #(
     .rep_take   (replay.rep_take),
     .rep_seq    (replay.rep_seq),
     .rep_payload(replay.rep_payload),
-    .bank_en    (bank_en),
+    .bank_en    (bank_access),
     .bank_sleep (bank_sleep)
 );

@@ -108,6 +108,7 @@ class Bench:
         self.stats = Counter()
         self.replayed = []
         self.cycle_count = 0
+        self.bank_en_late = None
 
     async def start(self, reset_cycles=None):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -177,15 +178,24 @@ class Bench:
 
     def _check(self, inp, out):
         dut = self.dut
+
+        # The buffer registers its bank enables for the counters
+        bank_en = out.bank_en
+        if self.payload:
+            bank_en = self.bank_en_late
+            self.bank_en_late = 0 if inp.rst else out.bank_en
+
         if inp.rst:
             assert int(dut.new_ok.value) == 0, "new_ok in reset"
             assert int(dut.rep_valid.value) == 0, "rep_valid in reset"
-            assert int(dut.bank_en.value) == 0, "bank access in reset"
+            if not self.payload:
+                assert int(dut.bank_en.value) == 0, "bank access in reset"
+            elif bank_en is not None:
+                assert int(dut.bank_en.value) == bank_en, "bank enables in reset"
             return
         seen = {
             "new_ok": int(dut.new_ok.value),
             "rep_valid": int(dut.rep_valid.value),
-            "bank_en": int(dut.bank_en.value),
             "bank_sleep": int(dut.bank_sleep.value),
             "next_seq": int(dut.next_seq.value),
             "oldest_seq": int(dut.oldest_seq.value),
@@ -196,6 +206,9 @@ class Bench:
             "protocol_event": int(dut.protocol_event.value),
         }
         expected = {name: getattr(out, name) for name in seen}
+        if bank_en is not None:
+            seen["bank_en"] = int(dut.bank_en.value)
+            expected["bank_en"] = bank_en
         if out.new_ok:
             seen["new_seq"] = int(dut.new_seq.value)
             expected["new_seq"] = out.new_seq
