@@ -289,7 +289,7 @@ make elab       Built, default build
 make test       Built, unit and top-level tests
 make model      Built, both models
 make regs       Built, checks that the generated register files are current
-make mutants    Built, with the table of faults drawn and every row pending
+make mutants    Built, 30 live rows run in CI, two waived
 make coverage   Not built yet
 make formal     Not built yet
 make synth      Built, each unit and the whole block, default and layout builds
