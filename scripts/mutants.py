@@ -58,9 +58,9 @@ UNITS = {
     "jj_reorder_buf": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
     "jj_rx_unpack": ("rx_unpack", "dv/unit/rx_unpack/test_rx_unpack.py::test_rx_unpack[4]"),
     "jj_power_mgr": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_ctl_arb": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_width_ctl": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_idle_ctl": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
+    "jj_ctl_arb": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_idle.py::test_idle_nak"),
+    "jj_width_ctl": ("power_mgr", "dv/top/test_width.py::test_width_random[full]"),
+    "jj_idle_ctl": ("power_mgr", "dv/top/test_idle.py::test_idle_wake[beat] dv/top/test_idle.py::test_idle_nak"),
     "jj_apb_cdc": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
     "jj_regs": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
 }
@@ -220,6 +220,8 @@ def draw(args):
     pool = {}
     for path in rtl_files():
         relative = str(path.relative_to(ROOT))
+        if args.files and relative not in args.files:
+            continue
         for number, code, kind, variants in candidates(path):
             pool[f"{relative}:{number}"] = (relative, number, code, kind, variants)
 
@@ -228,11 +230,17 @@ def draw(args):
     order = subprocess.run(["shuf", f"--random-source={random_stream(args.seed)}", str(listing)],
                            check=True, capture_output=True, text=True).stdout.split()
 
-    quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    # A draw over named files takes the first lines of either kind, because a
+    # small control block may have no datapath line at all
+    if args.files:
+        quota = {"control": args.count, "datapath": args.count}
+    else:
+        quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    drawn = 0
     next_id = len(rows) + 1
     for key in order:
         relative, number, code, kind, variants = pool[key]
-        if quota[kind] == 0 or (relative, code) in taken:
+        if drawn == args.count or quota[kind] == 0 or (relative, code) in taken:
             continue
         operators = sorted({name for name, _ in variants})
         pick = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16)
@@ -244,6 +252,7 @@ def draw(args):
                      "test": test, "status": "pending"})
         taken.add((relative, code))
         quota[kind] -= 1
+        drawn += 1
         next_id += 1
     write_table(rows, ci_units)
     print(f"{TABLE.relative_to(ROOT)}: {len(rows)} rows")
@@ -292,7 +301,8 @@ def run_one(row, files, timeout, jobs):
     env.pop("JJ_BUILD_DIR", None)
     start = time.monotonic()
     with (copy / "pytest.log").open("w") as log:
-        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                                    *row["test"].split()],
                                    cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -350,6 +360,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default=SEED)
+    draw_parser.add_argument("--files", nargs="*", default=[], help="draw only from these RTL files")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("-j", "--jobs", type=int, default=2)
