@@ -22,9 +22,8 @@ module jj_reorder_buf
     jj_local_if.rob   status,
     jj_payload_if.src stream,
 
-    // Bank access enables one cycle late, and bank sleep
-    output logic [BANKS-1:0] bank_en,
-    output logic [BANKS-1:0] bank_sleep
+    // Bank access enables one cycle late
+    output logic [BANKS-1:0] bank_en
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
@@ -78,6 +77,7 @@ module jj_reorder_buf
 
   logic     [     BANKS-1:0] sleep_q;
   logic     [     BANKS-1:0] sleep_prev;
+  logic     [     BANKS-1:0] bank_sleep;
   logic     [     BANKS-1:0] bank_ready;
 
   // ==========================================================================

@@ -191,12 +191,10 @@ module jj_dll
   logic        [                2:0]                  tx_crc_stage_en;
   logic                                               tx_rs_en;
   logic        [   REPLAY_BANKS-1:0]                  replay_bank_en;
-  logic        [   REPLAY_BANKS-1:0]                  replay_bank_sleep;
   seq_t                                               tx_next;
   seq_t                                               tx_oldest;
   logic                                               window_full;
   logic                                               replay_empty;
-  logic                                               replay_event;
   logic                                               go_back_event;
   logic                                               replay_protocol;
   logic                                               flit_sent;
@@ -247,12 +245,10 @@ module jj_dll
       .peer          (peer.dst),
       .replay        (replay.buffer),
       .bank_en       (replay_bank_en),
-      .bank_sleep    (replay_bank_sleep),
       .next_seq      (tx_next),
       .oldest_seq    (tx_oldest),
       .window_full   (window_full),
       .empty         (replay_empty),
-      .replay_event  (replay_event),
       .go_back_event (go_back_event),
       .protocol_event(replay_protocol)
   );
@@ -350,7 +346,6 @@ module jj_dll
   logic                 window_error;
   seq_t                 rx_high;
   logic [ROB_BANKS-1:0] rob_bank_en;
-  logic [ROB_BANKS-1:0] rob_bank_sleep;
   logic                 rx_desc_error;
   logic                 rx_busy;
 
@@ -406,15 +401,14 @@ module jj_dll
   jj_reorder_buf #(
       .DEPTH(DEPTH)
   ) u_reorder_buf (
-      .clk       (datapath_clk),
-      .rst       (rst),
-      .link_down (link_down),
-      .sleep_all (datapath_sleep),
-      .store     (rob.rob),
-      .status    (rx_local.rob),
-      .stream    (rx_payload.src),
-      .bank_en   (rob_bank_en),
-      .bank_sleep(rob_bank_sleep)
+      .clk      (datapath_clk),
+      .rst      (rst),
+      .link_down(link_down),
+      .sleep_all(datapath_sleep),
+      .store    (rob.rob),
+      .status   (rx_local.rob),
+      .stream   (rx_payload.src),
+      .bank_en  (rob_bank_en)
   );
 
   jj_rx_unpack #(
@@ -648,18 +642,10 @@ module jj_dll
   );
 
   // ==========================================================================
-  // Status kept for lane repair and the datapath sleep
+  // Status kept for lane repair
   // ==========================================================================
 
   logic unused_later;
-  assign unused_later = ^{
-    window_full,
-    replay_event,
-    rx_go_back,
-    rx_lane_fault,
-    rx_flit_drop,
-    replay_bank_sleep,
-    rob_bank_sleep
-  };
+  assign unused_later = ^{window_full, rx_go_back, rx_lane_fault, rx_flit_drop};
 
 endmodule

@@ -25,14 +25,12 @@ module jj_replay_buf
 
     // Bank enables, one cycle late for the activity counters
     output logic [BANKS-1:0] bank_en,
-    output logic [BANKS-1:0] bank_sleep,
 
     // Status and events
     output seq_t next_seq,
     output seq_t oldest_seq,
     output logic window_full,
     output logic empty,
-    output logic replay_event,
     output logic go_back_event,
     output logic protocol_event
 );
@@ -41,6 +39,7 @@ module jj_replay_buf
 
   logic     [    BANKS-1:0]               bank_access;
   logic     [    BANKS-1:0]               bank_we;
+  logic     [    BANKS-1:0]               bank_sleep;
   logic     [    BANKS-1:0][ROW_BITS-1:0] bank_addr;
   payload_t                               bank_rdata  [BANKS];
   logic     [BANK_BITS-1:0]               rep_bank;
@@ -76,7 +75,6 @@ module jj_replay_buf
       .oldest_seq    (oldest_seq),
       .window_full   (window_full),
       .empty         (empty),
-      .replay_event  (replay_event),
       .go_back_event (go_back_event),
       .protocol_event(protocol_event)
   );

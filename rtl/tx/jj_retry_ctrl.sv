@@ -43,7 +43,6 @@ module jj_retry_ctrl
     output seq_t oldest_seq,
     output logic window_full,
     output logic empty,
-    output logic replay_event,
     output logic go_back_event,
     output logic protocol_event
 );
@@ -402,7 +401,6 @@ module jj_retry_ctrl
   // Events
   // ==========================================================================
 
-  assign replay_event = rep_taken;
   assign go_back_event = !clear && restart;
   assign protocol_event = !clear && peer_valid_q && !ack_ok;
 

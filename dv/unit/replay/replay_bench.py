@@ -201,7 +201,6 @@ class Bench:
             "oldest_seq": int(dut.oldest_seq.value),
             "window_full": int(dut.window_full.value),
             "empty": int(dut.empty.value),
-            "replay_event": int(dut.replay_event.value),
             "go_back_event": int(dut.go_back_event.value),
             "protocol_event": int(dut.protocol_event.value),
         }

@@ -30,7 +30,6 @@ module tb_jj_replay_buf
     output seq_t                 oldest_seq,
     output logic                 window_full,
     output logic                 empty,
-    output logic                 replay_event,
     output logic                 go_back_event,
     output logic                 protocol_event
 );
@@ -49,6 +48,9 @@ module tb_jj_replay_buf
   assign rep_seq            = replay.rep_seq;
   assign rep_payload        = replay.rep_payload;
 
+  // Bank sleep is internal to the buffer
+  assign bank_sleep         = u_replay_buf.bank_sleep;
+
   jj_replay_buf #(
       .DEPTH(DEPTH)
   ) u_replay_buf (
@@ -62,12 +64,10 @@ module tb_jj_replay_buf
       .peer          (peer),
       .replay        (replay),
       .bank_en       (bank_en),
-      .bank_sleep    (bank_sleep),
       .next_seq      (next_seq),
       .oldest_seq    (oldest_seq),
       .window_full   (window_full),
       .empty         (empty),
-      .replay_event  (replay_event),
       .go_back_event (go_back_event),
       .protocol_event(protocol_event)
   );

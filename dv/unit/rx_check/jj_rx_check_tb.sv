@@ -105,18 +105,20 @@ module jj_rx_check_tb
       .busy           (busy)
   );
 
+  // Bank sleep is internal to the reorder buffer
+  assign bank_sleep = u_reorder_buf.bank_sleep;
+
   jj_reorder_buf #(
       .DEPTH(DEPTH)
   ) u_reorder_buf (
-      .clk       (clk),
-      .rst       (rst),
-      .link_down (link_down),
-      .sleep_all (sleep_all),
-      .store     (rob),
-      .status    (local_if),
-      .stream    (release_if),
-      .bank_en   (bank_en),
-      .bank_sleep(bank_sleep)
+      .clk      (clk),
+      .rst      (rst),
+      .link_down(link_down),
+      .sleep_all(sleep_all),
+      .store    (rob),
+      .status   (local_if),
+      .stream   (release_if),
+      .bank_en  (bank_en)
   );
 
 endmodule
