@@ -455,13 +455,13 @@ A word is a training word when its SYNC field matches and its CHECK field is the
 
 Each transmitter keeps a 5-bit wire-word count that advances in every strobe cycle and runs freely from core reset. Every training word carries the count of the word slot in which it is sent, on whichever lane.
 
-A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns. phy_rx_lane_up low clears the alignment and deskew of its lane.
+A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns, and each such word sets the lane's bit in LANE_FAULT (section 11.4). phy_rx_lane_up low clears the alignment and deskew of its lane.
 
-The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed. When the latest lane leaves, as in a narrowing, the delays shrink to what the remaining lanes need. A word slot without a PHY word then passes the next stored word of every lane, so no word is lost, and at 64 GT/s a shrink of 8 words ends within 128 cycles. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
+The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed, and its bit in LANE_FAULT is set. When the latest lane leaves, as in a narrowing, the delays shrink to what the remaining lanes need. A word slot without a PHY word then passes the next stored word of every lane, so no word is lost, and at 64 GT/s a shrink of 8 words ends within 128 cycles. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
 
 A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
 
-A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane and none of them is a training word. Any other flit is dropped and counted in no register. While lane 0 is not ready, no flit is framed at all.
+A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane and none of them is a training word. Any other flit is dropped and counted in DROPPED (section 11.6). While lane 0 is not ready, no flit is framed at all.
 
 5.5 Training sequence
 ---------------------
@@ -801,6 +801,7 @@ Addr   Name             Access  Reset       Content
 0x114  CREDIT_HELD1     RO      00000000    Held credits of class 1
 0x118  CREDIT_HELD2     RO      00000000    Held credits of class 2
 0x11C  CREDIT_HELD3     RO      00000000    Held credits of class 3
+0x120  LANE_FAULT       W1C     00000000    Receive lane faults
 0x200  event counters   WC      00000000    Section 11.6
 0x300  activity         WC      00000000    Section 11.7
        counters
@@ -882,7 +883,15 @@ TX_SEQ        25:16  OLDEST      U, the oldest unacknowledged sequence number
 RX_SEQ        9:0    ACK         R - 1, the ACK that is sent
 RX_SEQ        25:16  HIGH        H
 CREDIT_HELDc  10:0   HELD        Held count of class c (section 4.4)
+LANE_FAULT    15:0   FAULT       Bit l is set when receive lane l finds a
+                                 training word with another lane number, or its
+                                 deskew delay falls outside 0 to 8 words
+                                 (section 5.4). The bit stays set until software
+                                 writes 1 to it, and a fault in the cycle of that
+                                 write wins. Bits at and above LANES read zero.
 ============  =====  ==========  ================================================
+
+LANE_FAULT serves lane repair outside the block. A bit that is set again after it has been cleared, while the link keeps training or retraining, points at a miswired or badly skewed lane. LANE_FAULT raises no interrupt, and CNT_CLEAR does not clear it.
 
 11.5 Interrupts
 ---------------
@@ -934,12 +943,17 @@ Addr   Name            Counts
 0x224  RETRY_REQ       RETRY messages stamped by this end, selective and go-back
 0x228  NULLS_TX        Null flits put on the wire
 0x22C  LINK_DOWNS      Link-down events
+0x230  DROPPED         Flits dropped by lane receive before the FEC decoder, because a
+                       word came from a lane that was not ready or was a training word
+                       (section 5.4)
+0x234  GO_BACK_REQ     Go-back requests of this receiver (section 7.4), one for each
+                       RETRY with g = 1 that it queues, merged triggers counted once
 =====  ==============  =============================================================
 
 11.7 Activity counters
 ----------------------
 
-Activity counters are 32 bits and wrap, so software measures an interval as the difference of two reads. Each one is cleared by a write of any value to it or by CNT_CLEAR. CYCLES counts every core clock cycle out of reset, and each other counter counts the cycles in which one enable of the block is asserted. An engine stage enable is asserted only in a cycle in which that stage takes a flit that needs it. On transmit that is a data flit, new or replayed. On receive the FEC stages take every flit that is not a clean null, and the CRC stages every flit that is neither a clean null nor uncorrectable. A bank enable is asserted in a cycle in which the bank is read or written. The counters are listed in the table below.
+Activity counters are 32 bits and wrap, so software measures an interval as the difference of two reads. Each one is cleared by a write of any value to it or by CNT_CLEAR. CYCLES counts every core clock cycle out of reset, WINDOW_FULL the cycles in which the transmit window is full, and each other counter counts the cycles in which one enable of the block is asserted. An engine stage enable is asserted only in a cycle in which that stage takes a flit that needs it. On transmit that is a data flit, new or replayed. On receive the FEC stages take every flit that is not a clean null, and the CRC stages every flit that is neither a clean null nor uncorrectable. A bank enable is asserted in a cycle in which the bank is read or written. The counters are listed in the table below.
 
 ==============  ============  ==================================================
 Addr            Name          Enable counted
@@ -952,6 +966,8 @@ Addr            Name          Enable counted
 0x318           RX_COR        Receive locate and correct stage
 0x31C to 0x324  RX_CRC0 to    Stages 0, 1 and 2 of the receive CRC engine
                 RX_CRC2
+0x328           WINDOW_FULL   Transmit window full, d(N, U) equal to the window
+                              (section 7.2), so no new data flit can be issued
 0x340 + 4b      REPLAY_BANKb  Replay bank b, b below DEPTH/64, which holds the
                               sequence numbers whose value modulo DEPTH lies in
                               64b to 64b + 63
@@ -1040,7 +1056,7 @@ APB                       Access during core reset              apb_pslverr, no 
 14 Stated limits
 ================
 
-The 256-entry window covers the round trip of the package channel with a wide margin. At a 400 ns round trip a lost flit holds the window base for about two round trips, roughly 400 flit times, so the transmitter stalls at window full for about 150 flit times per lost flit. With one flit in 1,000 failing its CRC check, goodput then falls to about 87% of the error-free figure. This is a limit of the 256-flit window, and the figure is measured and reported beside the targets.
+The 256-entry window covers the round trip of the package channel with a wide margin. At a 400 ns round trip a lost flit holds the window base for about two round trips, roughly 400 flit times, so the transmitter stalls at window full for about 150 flit times per lost flit. With one flit in 1,000 failing its CRC check, goodput then falls to about 87% of the error-free figure. This is a limit of the 256-flit window, and the figure is measured and reported beside the targets. WINDOW_FULL divided by CYCLES gives the share of cycles stalled at window full.
 
 Other limits of this version are as follows:
 

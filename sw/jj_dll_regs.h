@@ -153,6 +153,9 @@
 #define JJ_DLL_CREDIT_HELD3_ADDR                 0x11Cu
 #define JJ_DLL_CREDIT_HELD3_RESET                0x00000000u
 
+#define JJ_DLL_LANE_FAULT_ADDR                   0x120u
+#define JJ_DLL_LANE_FAULT_RESET                  0x00000000u
+
 #define JJ_DLL_FLITS_TX_ADDR                     0x200u
 #define JJ_DLL_FLITS_TX_RESET                    0x00000000u
 
@@ -189,6 +192,12 @@
 #define JJ_DLL_LINK_DOWNS_ADDR                   0x22Cu
 #define JJ_DLL_LINK_DOWNS_RESET                  0x00000000u
 
+#define JJ_DLL_DROPPED_ADDR                      0x230u
+#define JJ_DLL_DROPPED_RESET                     0x00000000u
+
+#define JJ_DLL_GO_BACK_REQ_ADDR                  0x234u
+#define JJ_DLL_GO_BACK_REQ_RESET                 0x00000000u
+
 #define JJ_DLL_CYCLES_ADDR                       0x300u
 #define JJ_DLL_CYCLES_RESET                      0x00000000u
 
@@ -218,6 +227,9 @@
 
 #define JJ_DLL_RX_CRC2_ADDR                      0x324u
 #define JJ_DLL_RX_CRC2_RESET                     0x00000000u
+
+#define JJ_DLL_WINDOW_FULL_ADDR                  0x328u
+#define JJ_DLL_WINDOW_FULL_RESET                 0x00000000u
 
 #define JJ_DLL_REPLAY_BANK0_ADDR                 0x340u
 #define JJ_DLL_REPLAY_BANK0_RESET                0x00000000u

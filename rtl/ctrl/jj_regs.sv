@@ -12,8 +12,8 @@ module jj_regs
     localparam int unsigned REPLAY_BANKS = DEPTH / BANK_ROWS,
     localparam int unsigned ROB_BANKS    = (DEPTH / BANK_ROWS < 2) ? 2 : DEPTH / BANK_ROWS,
     localparam int unsigned INT_BITS     = 14,
-    localparam int unsigned EVENTS       = 12,
-    localparam int unsigned ENGINES      = 9,
+    localparam int unsigned EVENTS       = 14,
+    localparam int unsigned ENGINES      = 10,
     localparam int unsigned HELD_BITS    = CREDIT_BITS + 1
 ) (
     input logic clk,
@@ -57,6 +57,9 @@ module jj_regs
     input seq_t                                             rx_ack,
     input seq_t                                             rx_high,
     input logic        [        CLASSES-1:0][HELD_BITS-1:0] credit_held,
+
+    // Lane faults of lane receive, one pulse per fault
+    input logic [LANES-1:0] lane_fault,
 
     // Interrupt events, one pulse per event
     input  logic [INT_BITS-1:0] int_event,
@@ -225,6 +228,24 @@ module jj_regs
   end
 
   // ==========================================================================
+  // Lane faults
+  // ==========================================================================
+  // A fault in the same cycle as a clear wins, as in INT_STATUS.
+
+  logic [LANES-1:0] lane_fault_q;
+  logic [LANES-1:0] lane_fault_clear;
+
+  assign lane_fault_clear = (write && hit(acc_addr, ADDR_LANE_FAULT)) ? wdata[LANES-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lane_fault_q <= '0;
+    end else begin
+      lane_fault_q <= (lane_fault_q & ~lane_fault_clear) | lane_fault;
+    end
+  end
+
+  // ==========================================================================
   // Event counters
   // ==========================================================================
   // Event counters saturate. A clear in the same cycle drops the increment.
@@ -250,8 +271,8 @@ module jj_regs
   // ==========================================================================
   // Activity counters
   // ==========================================================================
-  // Activity counters wrap. Index 0 is CYCLES, then the engine stages in
-  // address order.
+  // Activity counters wrap. Index 0 is CYCLES, then the engine stages and
+  // WINDOW_FULL in address order.
 
   logic [ENGINES:0][31:0] engine_value;
   logic [ENGINES:0] engine_inc;
@@ -349,6 +370,7 @@ module jj_regs
     if (hit(acc_addr, ADDR_SWITCH_SEQ)) acc_rdata = seq_pair(tx_switch_seq, rx_switch_seq);
     if (hit(acc_addr, ADDR_TX_SEQ)) acc_rdata = seq_pair(tx_next, tx_oldest);
     if (hit(acc_addr, ADDR_RX_SEQ)) acc_rdata = seq_pair(rx_ack, rx_high);
+    if (hit(acc_addr, ADDR_LANE_FAULT)) acc_rdata = 32'(lane_fault_q);
     for (int index = 0; index < EVENTS; index++) begin
       if (hit(acc_addr, ADDR_FLITS_TX + reg_addr_t'(4 * index))) acc_rdata = event_value[index];
     end

@@ -519,8 +519,8 @@ module jj_dll
   logic             tx_fatal_q;
   logic             rx_framing_q;
   logic [13:0]      int_event;
-  logic [11:0][1:0] event_count;
-  logic [ 8:0]      engine_en;
+  logic [13:0][1:0] event_count;
+  logic [ 9:0]      engine_en;
 
   jj_apb_cdc u_apb_cdc (
       .apb_clk     (apb_clk),
@@ -587,10 +587,12 @@ module jj_dll
     event_count[9]  = {1'b0, stamp.take && msg_is_retry(stamp.msg)};
     event_count[10] = {1'b0, null_sent};
     event_count[11] = {1'b0, link_down_event};
+    event_count[12] = {1'b0, rx_flit_drop};
+    event_count[13] = {1'b0, rx_go_back};
   end
 
   assign engine_en = {
-    rx_crc_stage_en, rx_fec_stage_en[1], rx_fec_stage_en[0], tx_rs_en, tx_crc_stage_en
+    window_full, rx_crc_stage_en, rx_fec_stage_en[1], rx_fec_stage_en[0], tx_rs_en, tx_crc_stage_en
   };
 
   jj_regs #(
@@ -633,6 +635,7 @@ module jj_dll
       .rx_ack        (rx_local.ack),
       .rx_high       (rx_high),
       .credit_held   (credit_held),
+      .lane_fault    (rx_lane_fault),
       .int_event     (int_event),
       .irq           (irq),
       .event_count   (event_count),
@@ -640,12 +643,5 @@ module jj_dll
       .replay_bank_en(replay_bank_en),
       .rob_bank_en   (rob_bank_en)
   );
-
-  // ==========================================================================
-  // Status kept for lane repair
-  // ==========================================================================
-
-  logic unused_later;
-  assign unused_later = ^{window_full, rx_go_back, rx_lane_fault, rx_flit_drop};
 
 endmodule

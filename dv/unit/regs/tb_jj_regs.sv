@@ -50,9 +50,10 @@ module tb_jj_regs
     input logic [          39:0] seq_status,
     input logic [          19:0] switch_status,
     input logic [CLASSES*11-1:0] credit_held,
+    input logic [     LANES-1:0] lane_fault,
     input logic [          13:0] int_event,
-    input logic [          23:0] event_count,
-    input logic [           8:0] engine_en,
+    input logic [          27:0] event_count,
+    input logic [           9:0] engine_en,
     input logic [           3:0] replay_bank_en,
     input logic [           3:0] rob_bank_en
 );
@@ -148,6 +149,7 @@ module tb_jj_regs
       .rx_ack        (seq_status[29:20]),
       .rx_high       (seq_status[39:30]),
       .credit_held   (credit_held),
+      .lane_fault    (lane_fault),
       .int_event     (int_event),
       .irq           (irq),
       .event_count   (event_count),

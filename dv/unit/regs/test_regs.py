@@ -26,8 +26,8 @@ SOURCES = [
 CORE_PERIOD_NS = 2
 APB_PERIOD_NS = 7
 CREDITS_MAX = 1020
-EVENTS = 12
-ENGINES = 9
+EVENTS = 14
+ENGINES = 10
 TIMEOUT_CYCLES = 200
 
 
@@ -113,7 +113,7 @@ class RegsBench:
         cocotb.start_soon(Clock(dut.apb_clk, APB_PERIOD_NS, unit="ns").start())
         for name in ("int_event", "event_count", "engine_en", "replay_bank_en", "rob_bank_en",
                      "link_state", "tx_width", "rx_width", "peer_depth", "tx_fatal", "width_busy",
-                     "switch_status", "credit_held"):
+                     "switch_status", "credit_held", "lane_fault"):
             getattr(dut, name).value = 0
         dut.seq_status.value = 0x3FF << 20
         dut.apb_psel.value = 0
@@ -226,7 +226,7 @@ async def read_write_every_register(dut):
 
     # Address bits 1:0 are ignored, and unmapped addresses read zero
     assert await bench.read(0x013) == 0x301
-    for address in (0x008, 0x00C, 0x050, 0x120, 0x230, 0x328, 0x370, 0x400, 0xFFC):
+    for address in (0x008, 0x00C, 0x050, 0x124, 0x238, 0x32C, 0x370, 0x400, 0xFFC):
         await bench.write(address, 0xFFFFFFFF)
         assert await bench.read(address) == 0
     assert await bench.read(0x010) == 0x301
@@ -294,6 +294,48 @@ async def interrupts(dut):
     await bench.write(0x018, 0x3FFF)
     dut.int_event.value = 0
     assert await bench.read(0x018) == 0x3FFF
+
+
+@cocotb.test()
+async def lane_faults(dut):
+    """LANE_FAULT holds each lane's fault pulse until a write of 1 clears it,
+    a fault in the cycle of a clear wins, and the interrupt line is unaffected."""
+    bench = RegsBench(dut, 8)
+    await bench.start()
+    rng = bench.rng
+    lanes_mask = (1 << bench.lanes) - 1
+    status = 0
+    for _ in range(12):
+        for _ in range(rng.randint(1, 3)):
+            pulse = rng.getrandbits(bench.lanes)
+            await FallingEdge(dut.core_clk)
+            dut.lane_fault.value = pulse
+            await FallingEdge(dut.core_clk)
+            dut.lane_fault.value = 0
+            status |= pulse
+        assert await bench.read(0x120) == status
+        clear = rng.getrandbits(32)
+        await bench.write(0x120, clear)
+        status &= ~clear & lanes_mask
+        assert await bench.read(0x120) == status
+    assert int(dut.irq.value) == 0
+
+    # Other writes leave the field, and CNT_CLEAR is no clear of it
+    dut.lane_fault.value = 1
+    await FallingEdge(dut.core_clk)
+    dut.lane_fault.value = 0
+    status |= 1
+    await bench.write(0x014, 0x2)
+    await bench.write(0x11C, 0xFFFFFFFF)
+    assert await bench.read(0x120) == status
+
+    # A fault held through the clearing write stays set
+    dut.lane_fault.value = lanes_mask
+    await bench.write(0x120, 0xFFFFFFFF)
+    dut.lane_fault.value = 0
+    assert await bench.read(0x120) == lanes_mask
+    await bench.write(0x120, 0xFFFFFFFF)
+    assert await bench.read(0x120) == 0
 
 
 async def drive_counters(bench, cycles):
