@@ -30,6 +30,7 @@ rtl/tx/jj_flit_builder.sv
 rtl/tx/jj_msg_sched.sv
 rtl/tx/jj_retry_ctrl.sv
 rtl/tx/jj_replay_buf.sv
+rtl/tx/jj_lane_fifo.sv
 rtl/tx/jj_lane_tx.sv
 rtl/rx/jj_lane_align.sv
 rtl/rx/jj_lane_deskew.sv

@@ -58,8 +58,10 @@ package jj_pkg;
 
   typedef logic [SEQ_BITS-1:0] seq_t;
 
-  // Lane transmit flit FIFO, issued against by the flit builder
-  localparam int unsigned LANE_FIFO_DEPTH = 8;
+  // Lane transmit flit FIFO, issued against by the flit builder. A flit
+  // taken in cycle T pops in T+5 at the earliest and its credit is usable in
+  // T+6, so six entries keep one flit per cycle.
+  localparam int unsigned LANE_FIFO_DEPTH = 6;
 
   // DEPTH code carried in training words
   typedef enum logic [1:0] {

@@ -66,7 +66,7 @@ module jj_idle_ctl
 );
 
   localparam int unsigned CLOSING_FLITS = 16;
-  localparam int unsigned DRAIN_FLITS = LANE_FIFO_DEPTH + 8;
+  localparam int unsigned DRAIN_FLITS = 16;
   localparam int unsigned FLIT_COUNT_BITS = $clog2(CLOSING_FLITS + 1);
   localparam int unsigned WAKE_SETTLE = 8;
   localparam int unsigned DATAPATH_DRAIN = 8;

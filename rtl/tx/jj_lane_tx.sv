@@ -26,7 +26,6 @@ module jj_lane_tx
     output logic null_sent
 );
 
-  localparam int unsigned PTR_BITS = $clog2(LANE_FIFO_DEPTH);
   localparam int unsigned COUNT_BITS = $clog2(LANE_FIFO_DEPTH + 1);
   localparam int unsigned ENTRY_BITS = FLIT_BITS + 1;
   localparam int unsigned INDEX_BITS = 3;
@@ -123,60 +122,33 @@ module jj_lane_tx
   // ==========================================================================
   // Flit FIFO
   // ==========================================================================
-  // An empty FIFO passes the incoming flit straight to the stamp. While
-  // link_down is high the FIFO is emptied without pops, because the builder
-  // restores all LANE_FIFO_DEPTH credits itself, and only nulls are sent.
+  // While link_down is high the FIFO is emptied without pops, because the
+  // builder restores all LANE_FIFO_DEPTH credits itself, and only nulls are
+  // sent.
 
-  logic  [LANE_FIFO_DEPTH-1:0][ENTRY_BITS-1:0] entries;
-  logic  [       PTR_BITS-1:0]                 write_ptr;
-  logic  [       PTR_BITS-1:0]                 read_ptr;
-  logic  [     COUNT_BITS-1:0]                 count;
+  logic  [COUNT_BITS-1:0] count;
+  logic                   head_valid;
+  logic                   head_replay;
+  flit_t                  head_flit;
+  logic                   take;
 
-  logic                                        empty;
-  logic                                        head_valid;
-  logic                                        head_replay;
-  flit_t                                       head_flit;
-  logic                                        take;
-  logic                                        push;
-  logic                                        pop_stored;
+  jj_lane_fifo #(
+      .DEPTH(LANE_FIFO_DEPTH),
+      .WIDTH(ENTRY_BITS)
+  ) u_fifo (
+      .clk       (clk),
+      .rst       (rst),
+      .flush     (link_down),
+      .in_valid  (enc.valid),
+      .in_data   ({enc.replay, enc.flit}),
+      .head_valid(head_valid),
+      .head_data ({head_replay, head_flit}),
+      .take      (take),
+      .count     (count)
+  );
 
-  assign empty = count == '0;
-  assign head_valid = !link_down && (!empty || enc.valid);
-  assign {head_replay, head_flit} = empty ? {enc.replay, enc.flit} : entries[read_ptr];
-  assign take = slot && head_valid;
-  assign push = enc.valid && !link_down && !(empty && take);
-  assign pop_stored = take && !empty;
+  assign take    = slot && head_valid;
   assign enc.pop = take;
-
-  function automatic logic [PTR_BITS-1:0] ptr_next(input logic [PTR_BITS-1:0] ptr);
-    return ptr == PTR_BITS'(LANE_FIFO_DEPTH - 1) ? '0 : ptr + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      entries[write_ptr] <= {enc.replay, enc.flit};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || link_down) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= ptr_next(write_ptr);
-      end
-      if (pop_stored) begin
-        read_ptr <= ptr_next(read_ptr);
-      end
-      if (push && !pop_stored) begin
-        count <= count + 1'b1;
-      end else if (pop_stored && !push) begin
-        count <= count - 1'b1;
-      end
-    end
-  end
 
   // ==========================================================================
   // Late stamp

@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/common/jj_lane_ctl_if.sv",
     "rtl/common/jj_rx_flit_if.sv",
     "rtl/common/jj_peer_if.sv",
+    "rtl/tx/jj_lane_fifo.sv",
     "rtl/tx/jj_lane_tx.sv",
     "rtl/tx/jj_lane_tx_chk.sv",
     "rtl/rx/jj_lane_align.sv",
@@ -29,7 +30,7 @@ SOURCES = [
     "rtl/rx/jj_lane_rx_chk.sv",
     "dv/unit/lane_rx/jj_lane_rx_tb.sv",
 ]
-LANE_FIFO_DEPTH = 8
+LANE_FIFO_DEPTH = 6
 ALIGN_TIMEOUT = 3000
 
 

@@ -17,11 +17,12 @@ SOURCES = [
     "rtl/common/jj_enc_flit_if.sv",
     "rtl/common/jj_stamp_if.sv",
     "rtl/common/jj_lane_ctl_if.sv",
+    "rtl/tx/jj_lane_fifo.sv",
     "rtl/tx/jj_lane_tx.sv",
     "rtl/tx/jj_lane_tx_chk.sv",
     "dv/unit/lane_tx/jj_lane_tx_tb.sv",
 ]
-LANE_FIFO_DEPTH = 8
+LANE_FIFO_DEPTH = 6
 SWITCH_COUNT_START = 31
 
 
