@@ -29,7 +29,9 @@ module jj_reorder_buf
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
   localparam int unsigned ADDR_BITS = $clog2(BANK_WORDS);
   localparam int unsigned BANK_BITS = $clog2(BANKS);
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // A read in cycle T returns in T+1 and can leave in T+2, so three entries
+  // keep one release per cycle.
+  localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_BITS = $clog2(QUEUE_DEPTH);
   localparam int unsigned HALVES = 2;
 
@@ -58,27 +60,26 @@ module jj_reorder_buf
   // their way back from a bank. Flits at and above read_seq are marked in
   // present, in a bank or in the skid of their half.
 
-  seq_t                      release_seq;
-  seq_t                      read_seq;
-  logic     [     DEPTH-1:0] present;
-  logic     [     DEPTH-1:0] present_next;
+  seq_t                  release_seq;
+  seq_t                  read_seq;
+  logic     [ DEPTH-1:0] present;
+  logic     [ DEPTH-1:0] present_next;
 
-  logic     [    HALVES-1:0] skid_valid;
-  index_t                    skid_index   [     HALVES];
-  payload_t                  skid_payload [     HALVES];
+  logic     [HALVES-1:0] skid_valid;
+  index_t                skid_index    [HALVES];
+  payload_t              skid_payload  [HALVES];
 
-  payload_t                  queue        [QUEUE_DEPTH];
-  logic     [QUEUE_BITS-1:0] queue_head;
-  fill_t                     queue_count;
+  payload_t              queue_payload;
+  fill_t                 queue_count;
 
-  logic     [           1:0] return_count;
-  logic                      return_first;
-  bank_t                     return_bank  [     HALVES];
+  logic     [       1:0] return_count;
+  logic                  return_first;
+  bank_t                 return_bank   [HALVES];
 
-  logic     [     BANKS-1:0] sleep_q;
-  logic     [     BANKS-1:0] sleep_prev;
-  logic     [     BANKS-1:0] bank_sleep;
-  logic     [     BANKS-1:0] bank_ready;
+  logic     [ BANKS-1:0] sleep_q;
+  logic     [ BANKS-1:0] sleep_prev;
+  logic     [ BANKS-1:0] bank_sleep;
+  logic     [ BANKS-1:0] bank_ready;
 
   // ==========================================================================
   // Arrival
@@ -87,19 +88,19 @@ module jj_reorder_buf
   // dropped write here means a fault upstream. A write beyond DEPTH is
   // reported as overflow, which the checker turns into a go-back.
 
-  seq_t                      offset;
-  seq_t                      queued;
-  logic                      behind;
-  logic                      beyond;
-  logic                      held;
-  logic                      accept;
-  logic                      direct;
-  logic                      keep;
-  logic                      bypass;
-  logic                      pop;
-  logic                      queue_pop;
-  fill_t                     occupied;
-  index_t                    write_index;
+  seq_t                  offset;
+  seq_t                  queued;
+  logic                  behind;
+  logic                  beyond;
+  logic                  held;
+  logic                  accept;
+  logic                  direct;
+  logic                  keep;
+  logic                  bypass;
+  logic                  pop;
+  logic                  queue_pop;
+  fill_t                 occupied;
+  index_t                write_index;
 
   assign write_index    = index_t'(store.wr_seq);
   assign offset         = store.wr_seq - release_seq;
@@ -120,7 +121,7 @@ module jj_reorder_buf
   // ==========================================================================
 
   assign stream.valid   = !clear && (queue_count != '0 || bypass);
-  assign stream.payload = (queue_count != '0) ? queue[queue_head] : store.wr_payload;
+  assign stream.payload = (queue_count != '0) ? queue_payload : store.wr_payload;
   assign pop            = stream.valid && stream.ready;
   assign queue_pop      = pop && queue_count != '0;
 
@@ -206,13 +207,27 @@ module jj_reorder_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int half = 0; half < HALVES; half++) begin
-      if (to_skid[half]) begin
-        skid_index[half]   <= write_index;
-        skid_payload[half] <= store.wr_payload;
-      end
+  // Each skid is written on its own gated clock, so its flops need no load
+  // enable.
+  for (genvar half = 0; half < HALVES; half++) begin : g_skid
+    logic     skid_clk;
+    index_t   index_q;
+    payload_t payload_q;
+
+    jj_clock_gate u_clock_gate (
+        .clk      (clk),
+        .en       (to_skid[half]),
+        .test_en  (1'b0),
+        .clk_gated(skid_clk)
+    );
+
+    always_ff @(posedge skid_clk) begin
+      index_q   <= write_index;
+      payload_q <= store.wr_payload;
     end
+
+    assign skid_index[half]   = index_q;
+    assign skid_payload[half] = payload_q;
   end
 
   // ==========================================================================
@@ -284,7 +299,8 @@ module jj_reorder_buf
   // Read return
   // ==========================================================================
 
-  payload_t return_data[HALVES];
+  payload_t half_data   [HALVES];
+  logic     push_direct;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -304,43 +320,30 @@ module jj_reorder_buf
     end
   end
 
-  assign return_data[0] = bank_rdata[return_bank[return_first]];
-  assign return_data[1] = bank_rdata[return_bank[!return_first]];
+  for (genvar half = 0; half < HALVES; half++) begin : g_return
+    assign half_data[half] = bank_rdata[return_bank[half]];
+  end
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
-  // Returns enter in sequence order, then a direct flit, whose sequence is
-  // always above the pair that was read before it.
 
-  logic [QUEUE_BITS-1:0] queue_tail;
-  logic                  push_direct;
-
-  assign queue_tail  = queue_head + QUEUE_BITS'(queue_count);
   assign push_direct = direct && !(bypass && pop);
 
-  always_ff @(posedge clk) begin
-    if (return_count != '0) begin
-      queue[queue_tail] <= return_data[0];
-    end
-    if (return_count == 2'd2) begin
-      queue[queue_tail+1'b1] <= return_data[1];
-    end
-    if (push_direct) begin
-      queue[queue_tail+QUEUE_BITS'(return_count)] <= store.wr_payload;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      queue_head  <= '0;
-      queue_count <= '0;
-    end else begin
-      queue_head <= queue_head + QUEUE_BITS'(queue_pop);
-      queue_count <= queue_count + fill_t'(return_count) + fill_t'(push_direct) -
-          fill_t'(queue_pop);
-    end
-  end
+  jj_reorder_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk           (clk),
+      .clear         (clear),
+      .return_count  (return_count),
+      .return_first  (return_first),
+      .half_data     (half_data),
+      .push_direct   (push_direct),
+      .direct_payload(store.wr_payload),
+      .pop           (queue_pop),
+      .count         (queue_count),
+      .head_payload  (queue_payload)
+  );
 
   // ==========================================================================
   // Sequence state

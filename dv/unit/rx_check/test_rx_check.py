@@ -28,6 +28,7 @@ SOURCES = [
     "rtl/common/jj_crc_pipe.sv",
     "rtl/rx/jj_rx_check.sv",
     "rtl/rx/jj_rx_check_chk.sv",
+    "rtl/rx/jj_reorder_queue.sv",
     "rtl/rx/jj_reorder_buf.sv",
     "rtl/rx/jj_reorder_buf_chk.sv",
     "dv/unit/rx_check/jj_rx_check_tb.sv",
