@@ -53,14 +53,20 @@ module jj_lane_fifo #(
   // Entries
   // ==========================================================================
   // Each entry is written on its own gated clock, so its flops need no load
-  // enable. The entries hold data only and take no reset.
+  // enable. The entry at the write pointer takes the input in every cycle
+  // unless the FIFO is full, pushed or not, because it holds nothing until
+  // the pointer moves on. Its clock enable then comes from registers alone.
+
+  logic full;
+
+  assign full = count == COUNT_BITS'(DEPTH);
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     logic             write_en;
     logic             entry_clk;
     logic [WIDTH-1:0] data_q;
 
-    assign write_en = push && write_ptr == ptr_t'(entry);
+    assign write_en = !full && write_ptr == ptr_t'(entry);
 
     jj_clock_gate u_clock_gate (
         .clk      (clk),
