@@ -230,7 +230,7 @@ Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj
 
 The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
-The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of three payloads, when the queue has room for them and neither half's skid is full. A flit read in cycle T returns in T+1 and can be released in T+2, so three entries are the fewest that keep one release per cycle. An arrival writes its half directly. When that half is being read or the target bank was asleep in the cycle before, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue. The checker announces that flit on ``rob.next_valid`` and ``rob.next_seq``, so in normal running the reorder banks sleep entirely.
+The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of three payloads, when the queue has room for them and neither half's skid is full. A flit read in cycle T returns in T+1 and can be released in T+2, so three entries are the fewest that keep one release per cycle. An arrival writes its half directly. When that half is being read or the target bank was asleep in the cycle before, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue. The checker announces that flit on ``rob.next_valid`` and ``rob.next_seq``, so in normal running the reorder banks sleep entirely. The same announcement lets the buffer look up whether the flit is already stored one cycle before its write, so the arrival reaches the bank enables without a select over every sequence.
 
 The power manager's ``datapath_sleep`` puts every replay and reorder bank to sleep from the next cycle, and the banks drop their contents. This is safe because SLEEP is entered only with an empty replay buffer and nothing unreleased at the receiver, and the bound checkers assert that no bank holding a live entry, a skid entry or the offered replay is asleep. New flits wait while ``datapath_sleep`` is high. After it falls, each bank wakes as before and is accessed only after a full cycle awake.
 

@@ -74,7 +74,6 @@ module jj_reorder_buf
 
   logic     [       1:0] return_count;
   logic                  return_first;
-  bank_t                 return_bank   [HALVES];
 
   logic     [ BANKS-1:0] sleep_q;
   logic     [ BANKS-1:0] sleep_prev;
@@ -93,6 +92,7 @@ module jj_reorder_buf
   logic                  behind;
   logic                  beyond;
   logic                  held;
+  logic                  stored_q;
   logic                  accept;
   logic                  direct;
   logic                  keep;
@@ -107,7 +107,7 @@ module jj_reorder_buf
   assign queued         = read_seq - release_seq;
   assign behind         = offset[SEQ_BITS-1];
   assign beyond         = !behind && offset >= seq_t'(DEPTH);
-  assign held           = offset < queued || present[write_index];
+  assign held           = offset < queued || stored_q;
   assign accept         = store.wr_valid && !clear && !behind && !beyond && !held;
   assign occupied       = queue_count + fill_t'(return_count);
 
@@ -152,6 +152,9 @@ module jj_reorder_buf
   logic                read_first;
   logic                read_second;
   logic   [HALVES-1:0] read_half;
+  logic                read_ready;
+  logic                second_ready;
+  logic   [HALVES-1:0] half_ready;
 
   assign read_index = index_t'(read_seq);
   assign second_index = read_index + 1'b1;
@@ -160,15 +163,18 @@ module jj_reorder_buf
   assign second_awake = bank_ready[bank_of(second_index)];
   assign room = fill_t'(QUEUE_DEPTH) - occupied;
 
-  assign read_first = !clear && present[read_index] && !skid_valid[first_half] && first_awake &&
-      room != '0;
-  assign read_second = read_first && present[second_index] && !skid_valid[!first_half] &&
+  assign read_ready = present[read_index] && !skid_valid[first_half] && first_awake && room != '0;
+  assign second_ready = read_ready && present[second_index] && !skid_valid[!first_half] &&
       second_awake && room >= fill_t'(2);
+  assign read_first = !clear && read_ready;
+  assign read_second = !clear && second_ready;
 
   always_comb begin
     for (int half = 0; half < HALVES; half++) begin
       read_half[half] = (read_first && first_half == 1'(half)) ||
           (read_second && first_half != 1'(half));
+      half_ready[half] = (read_ready && first_half == 1'(half)) ||
+          (second_ready && first_half != 1'(half));
     end
   end
 
@@ -208,15 +214,22 @@ module jj_reorder_buf
   end
 
   // Each skid is written on its own gated clock, so its flops need no load
-  // enable.
+  // enable. A skid takes the arrival in every cycle in which it is empty or
+  // can drain, parked or not, so its clock enable waits neither for the
+  // sequence check of the arrival nor for the link-down clear.
   for (genvar half = 0; half < HALVES; half++) begin : g_skid
+    logic     skid_open;
     logic     skid_clk;
     index_t   index_q;
     payload_t payload_q;
 
+    assign skid_open = !skid_valid[half] || (!half_ready[half] && bank_ready[bank_of(
+        skid_index[half]
+    )]);
+
     jj_clock_gate u_clock_gate (
         .clk      (clk),
-        .en       (to_skid[half]),
+        .en       (skid_open),
         .test_en  (1'b0),
         .clk_gated(skid_clk)
     );
@@ -245,14 +258,12 @@ module jj_reorder_buf
       bank_access[bank] = 1'b0;
       bank_we[bank]     = 1'b0;
       bank_addr[bank]   = '0;
-      bank_wdata[bank]  = store.wr_payload;
     end
     for (int half = 0; half < HALVES; half++) begin
       if (drain[half]) begin
         bank_access[bank_of(skid_index[half])] = 1'b1;
         bank_we[bank_of(skid_index[half])]     = 1'b1;
         bank_addr[bank_of(skid_index[half])]   = addr_of(skid_index[half]);
-        bank_wdata[bank_of(skid_index[half])]  = skid_payload[half];
       end else if (write_direct[half]) begin
         bank_access[bank_of(write_index)] = 1'b1;
         bank_we[bank_of(write_index)]     = 1'b1;
@@ -267,6 +278,16 @@ module jj_reorder_buf
       bank_access[bank_of(second_index)] = 1'b1;
       bank_addr[bank_of(second_index)]   = addr_of(second_index);
     end
+  end
+
+  // A skid only ever holds a flit of its own half, so each bank selects
+  // between the arrival and one skid.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_wdata
+    localparam int unsigned HALF = bank % HALVES;
+
+    assign bank_wdata[bank] = (drain[HALF] && bank_of(
+        skid_index[HALF]
+    ) == bank_t'(bank)) ? skid_payload[HALF] : store.wr_payload;
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -312,16 +333,33 @@ module jj_reorder_buf
 
   always_ff @(posedge clk) begin
     if (read_first) begin
-      return_first            <= first_half;
-      return_bank[first_half] <= bank_of(read_index);
-    end
-    if (read_second) begin
-      return_bank[!first_half] <= bank_of(second_index);
+      return_first <= first_half;
     end
   end
 
-  for (genvar half = 0; half < HALVES; half++) begin : g_return
-    assign half_data[half] = bank_rdata[return_bank[half]];
+  // Each half returns from the bank of its row group, so only a half with
+  // more than one bank needs a select.
+  if (HALF_BANKS > 1) begin : g_return_group
+    localparam int unsigned GROUP_BITS = $clog2(HALF_BANKS);
+
+    logic [GROUP_BITS-1:0] return_group[HALVES];
+
+    always_ff @(posedge clk) begin
+      if (read_first) begin
+        return_group[first_half] <= GROUP_BITS'(bank_of(read_index) >> 1);
+      end
+      if (read_second) begin
+        return_group[!first_half] <= GROUP_BITS'(bank_of(second_index) >> 1);
+      end
+    end
+
+    for (genvar half = 0; half < HALVES; half++) begin : g_return
+      assign half_data[half] = bank_rdata[HALVES*return_group[half]+half];
+    end
+  end else begin : g_return_bank
+    for (genvar half = 0; half < HALVES; half++) begin : g_return
+      assign half_data[half] = bank_rdata[half];
+    end
   end
 
   // ==========================================================================
@@ -344,6 +382,27 @@ module jj_reorder_buf
       .count         (queue_count),
       .head_payload  (queue_payload)
   );
+
+  // ==========================================================================
+  // Stored mark of the next arrival
+  // ==========================================================================
+  // The RX checker announces every data flit one cycle before its write, so
+  // the present bit of that flit is looked up a cycle early and registered.
+  // This keeps the 1-of-DEPTH select out of the path from the arrival to the
+  // bank enables.
+
+  index_t next_index;
+
+  assign next_index = index_t'(store.next_seq);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      stored_q <= 1'b0;
+    end else begin
+      stored_q <= (present[next_index] && !(read_first && read_index == next_index) &&
+          !(read_second && second_index == next_index)) || (keep && write_index == next_index);
+    end
+  end
 
   // ==========================================================================
   // Sequence state

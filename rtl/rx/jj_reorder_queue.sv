@@ -41,11 +41,9 @@ module jj_reorder_queue
   slot_t    head;
   slot_t    tail;
   slot_t    second_slot;
-  slot_t    direct_slot;
 
   assign tail         = slot_after(head, count);
   assign second_slot  = slot_after(tail, fill_t'(1));
-  assign direct_slot  = slot_after(tail, fill_t'(return_count));
   assign head_payload = entries[head];
 
   // ==========================================================================
@@ -54,19 +52,24 @@ module jj_reorder_queue
   // Returns enter in sequence order, then a direct flit, whose sequence is
   // always above the pair that was read before it. Each entry takes its
   // data straight from the half that returns it and is written on its own
-  // gated clock, so its flops need no load enable.
+  // gated clock, so its flops need no load enable. Every free entry is
+  // clocked, written or not, so the clock enable comes from the head and
+  // count registers alone.
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     logic                  take_first;
     logic                  take_second;
-    logic                  take_direct;
     logic     [HALVES-1:0] take_half;
+    fill_t                 distance;
+    logic                  free;
     logic                  entry_clk;
     payload_t              data_q;
 
-    assign take_first  = return_count != '0 && tail == slot_t'(entry);
+    assign take_first = return_count != '0 && tail == slot_t'(entry);
     assign take_second = return_count == 2'd2 && second_slot == slot_t'(entry);
-    assign take_direct = push_direct && direct_slot == slot_t'(entry);
+    assign distance = (slot_t'(entry) >= head) ? fill_t'(slot_t'(entry) - head) :
+        fill_t'(entry) + fill_t'(DEPTH) - fill_t'(head);
+    assign free = distance >= count;
 
     always_comb begin
       for (int half = 0; half < HALVES; half++) begin
@@ -77,7 +80,7 @@ module jj_reorder_queue
 
     jj_clock_gate u_clock_gate (
         .clk      (clk),
-        .en       (take_first || take_second || take_direct),
+        .en       (free),
         .test_en  (1'b0),
         .clk_gated(entry_clk)
     );
