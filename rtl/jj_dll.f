@@ -30,12 +30,14 @@ rtl/tx/jj_flit_builder.sv
 rtl/tx/jj_msg_sched.sv
 rtl/tx/jj_retry_ctrl.sv
 rtl/tx/jj_replay_buf.sv
+rtl/tx/jj_lane_fifo.sv
 rtl/tx/jj_lane_tx.sv
 rtl/rx/jj_lane_align.sv
 rtl/rx/jj_lane_deskew.sv
 rtl/rx/jj_lane_rx.sv
 rtl/rx/jj_fec_dec.sv
 rtl/rx/jj_rx_check.sv
+rtl/rx/jj_reorder_queue.sv
 rtl/rx/jj_reorder_buf.sv
 rtl/rx/jj_rx_unpack.sv
 rtl/ctrl/jj_ctl_arb.sv

@@ -22,15 +22,16 @@ module jj_reorder_buf
     jj_local_if.rob   status,
     jj_payload_if.src stream,
 
-    // Bank access enables one cycle late, and bank sleep
-    output logic [BANKS-1:0] bank_en,
-    output logic [BANKS-1:0] bank_sleep
+    // Bank access enables one cycle late
+    output logic [BANKS-1:0] bank_en
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
   localparam int unsigned ADDR_BITS = $clog2(BANK_WORDS);
   localparam int unsigned BANK_BITS = $clog2(BANKS);
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // A read in cycle T returns in T+1 and can leave in T+2, so three entries
+  // keep one release per cycle.
+  localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_BITS = $clog2(QUEUE_DEPTH);
   localparam int unsigned HALVES = 2;
 
@@ -59,26 +60,25 @@ module jj_reorder_buf
   // their way back from a bank. Flits at and above read_seq are marked in
   // present, in a bank or in the skid of their half.
 
-  seq_t                      release_seq;
-  seq_t                      read_seq;
-  logic     [     DEPTH-1:0] present;
-  logic     [     DEPTH-1:0] present_next;
+  seq_t                  release_seq;
+  seq_t                  read_seq;
+  logic     [ DEPTH-1:0] present;
+  logic     [ DEPTH-1:0] present_next;
 
-  logic     [    HALVES-1:0] skid_valid;
-  index_t                    skid_index   [     HALVES];
-  payload_t                  skid_payload [     HALVES];
+  logic     [HALVES-1:0] skid_valid;
+  index_t                skid_index    [HALVES];
+  payload_t              skid_payload  [HALVES];
 
-  payload_t                  queue        [QUEUE_DEPTH];
-  logic     [QUEUE_BITS-1:0] queue_head;
-  fill_t                     queue_count;
+  payload_t              queue_payload;
+  fill_t                 queue_count;
 
-  logic     [           1:0] return_count;
-  logic                      return_first;
-  bank_t                     return_bank  [     HALVES];
+  logic     [       1:0] return_count;
+  logic                  return_first;
 
-  logic     [     BANKS-1:0] sleep_q;
-  logic     [     BANKS-1:0] sleep_prev;
-  logic     [     BANKS-1:0] bank_ready;
+  logic     [ BANKS-1:0] sleep_q;
+  logic     [ BANKS-1:0] sleep_prev;
+  logic     [ BANKS-1:0] bank_sleep;
+  logic     [ BANKS-1:0] bank_ready;
 
   // ==========================================================================
   // Arrival
@@ -87,26 +87,27 @@ module jj_reorder_buf
   // dropped write here means a fault upstream. A write beyond DEPTH is
   // reported as overflow, which the checker turns into a go-back.
 
-  seq_t                      offset;
-  seq_t                      queued;
-  logic                      behind;
-  logic                      beyond;
-  logic                      held;
-  logic                      accept;
-  logic                      direct;
-  logic                      keep;
-  logic                      bypass;
-  logic                      pop;
-  logic                      queue_pop;
-  fill_t                     occupied;
-  index_t                    write_index;
+  seq_t                  offset;
+  seq_t                  queued;
+  logic                  behind;
+  logic                  beyond;
+  logic                  held;
+  logic                  stored_q;
+  logic                  accept;
+  logic                  direct;
+  logic                  keep;
+  logic                  bypass;
+  logic                  pop;
+  logic                  queue_pop;
+  fill_t                 occupied;
+  index_t                write_index;
 
   assign write_index    = index_t'(store.wr_seq);
   assign offset         = store.wr_seq - release_seq;
   assign queued         = read_seq - release_seq;
   assign behind         = offset[SEQ_BITS-1];
   assign beyond         = !behind && offset >= seq_t'(DEPTH);
-  assign held           = offset < queued || present[write_index];
+  assign held           = offset < queued || stored_q;
   assign accept         = store.wr_valid && !clear && !behind && !beyond && !held;
   assign occupied       = queue_count + fill_t'(return_count);
 
@@ -120,7 +121,7 @@ module jj_reorder_buf
   // ==========================================================================
 
   assign stream.valid   = !clear && (queue_count != '0 || bypass);
-  assign stream.payload = (queue_count != '0) ? queue[queue_head] : store.wr_payload;
+  assign stream.payload = (queue_count != '0) ? queue_payload : store.wr_payload;
   assign pop            = stream.valid && stream.ready;
   assign queue_pop      = pop && queue_count != '0;
 
@@ -151,6 +152,9 @@ module jj_reorder_buf
   logic                read_first;
   logic                read_second;
   logic   [HALVES-1:0] read_half;
+  logic                read_ready;
+  logic                second_ready;
+  logic   [HALVES-1:0] half_ready;
 
   assign read_index = index_t'(read_seq);
   assign second_index = read_index + 1'b1;
@@ -159,15 +163,18 @@ module jj_reorder_buf
   assign second_awake = bank_ready[bank_of(second_index)];
   assign room = fill_t'(QUEUE_DEPTH) - occupied;
 
-  assign read_first = !clear && present[read_index] && !skid_valid[first_half] && first_awake &&
-      room != '0;
-  assign read_second = read_first && present[second_index] && !skid_valid[!first_half] &&
+  assign read_ready = present[read_index] && !skid_valid[first_half] && first_awake && room != '0;
+  assign second_ready = read_ready && present[second_index] && !skid_valid[!first_half] &&
       second_awake && room >= fill_t'(2);
+  assign read_first = !clear && read_ready;
+  assign read_second = !clear && second_ready;
 
   always_comb begin
     for (int half = 0; half < HALVES; half++) begin
       read_half[half] = (read_first && first_half == 1'(half)) ||
           (read_second && first_half != 1'(half));
+      half_ready[half] = (read_ready && first_half == 1'(half)) ||
+          (second_ready && first_half != 1'(half));
     end
   end
 
@@ -206,13 +213,34 @@ module jj_reorder_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int half = 0; half < HALVES; half++) begin
-      if (to_skid[half]) begin
-        skid_index[half]   <= write_index;
-        skid_payload[half] <= store.wr_payload;
-      end
+  // Each skid is written on its own gated clock, so its flops need no load
+  // enable. A skid takes the arrival in every cycle in which it is empty or
+  // can drain, parked or not, so its clock enable waits neither for the
+  // sequence check of the arrival nor for the link-down clear.
+  for (genvar half = 0; half < HALVES; half++) begin : g_skid
+    logic     skid_open;
+    logic     skid_clk;
+    index_t   index_q;
+    payload_t payload_q;
+
+    assign skid_open = !skid_valid[half] || (!half_ready[half] && bank_ready[bank_of(
+        skid_index[half]
+    )]);
+
+    jj_clock_gate u_clock_gate (
+        .clk      (clk),
+        .en       (skid_open),
+        .test_en  (1'b0),
+        .clk_gated(skid_clk)
+    );
+
+    always_ff @(posedge skid_clk) begin
+      index_q   <= write_index;
+      payload_q <= store.wr_payload;
     end
+
+    assign skid_index[half]   = index_q;
+    assign skid_payload[half] = payload_q;
   end
 
   // ==========================================================================
@@ -230,14 +258,12 @@ module jj_reorder_buf
       bank_access[bank] = 1'b0;
       bank_we[bank]     = 1'b0;
       bank_addr[bank]   = '0;
-      bank_wdata[bank]  = store.wr_payload;
     end
     for (int half = 0; half < HALVES; half++) begin
       if (drain[half]) begin
         bank_access[bank_of(skid_index[half])] = 1'b1;
         bank_we[bank_of(skid_index[half])]     = 1'b1;
         bank_addr[bank_of(skid_index[half])]   = addr_of(skid_index[half]);
-        bank_wdata[bank_of(skid_index[half])]  = skid_payload[half];
       end else if (write_direct[half]) begin
         bank_access[bank_of(write_index)] = 1'b1;
         bank_we[bank_of(write_index)]     = 1'b1;
@@ -252,6 +278,16 @@ module jj_reorder_buf
       bank_access[bank_of(second_index)] = 1'b1;
       bank_addr[bank_of(second_index)]   = addr_of(second_index);
     end
+  end
+
+  // A skid only ever holds a flit of its own half, so each bank selects
+  // between the arrival and one skid.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_wdata
+    localparam int unsigned HALF = bank % HALVES;
+
+    assign bank_wdata[bank] = (drain[HALF] && bank_of(
+        skid_index[HALF]
+    ) == bank_t'(bank)) ? skid_payload[HALF] : store.wr_payload;
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -284,7 +320,8 @@ module jj_reorder_buf
   // Read return
   // ==========================================================================
 
-  payload_t return_data[HALVES];
+  payload_t half_data   [HALVES];
+  logic     push_direct;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -296,49 +333,74 @@ module jj_reorder_buf
 
   always_ff @(posedge clk) begin
     if (read_first) begin
-      return_first            <= first_half;
-      return_bank[first_half] <= bank_of(read_index);
-    end
-    if (read_second) begin
-      return_bank[!first_half] <= bank_of(second_index);
+      return_first <= first_half;
     end
   end
 
-  assign return_data[0] = bank_rdata[return_bank[return_first]];
-  assign return_data[1] = bank_rdata[return_bank[!return_first]];
+  // Each half returns from the bank of its row group, so only a half with
+  // more than one bank needs a select.
+  if (HALF_BANKS > 1) begin : g_return_group
+    localparam int unsigned GROUP_BITS = $clog2(HALF_BANKS);
+
+    logic [GROUP_BITS-1:0] return_group[HALVES];
+
+    always_ff @(posedge clk) begin
+      if (read_first) begin
+        return_group[first_half] <= GROUP_BITS'(bank_of(read_index) >> 1);
+      end
+      if (read_second) begin
+        return_group[!first_half] <= GROUP_BITS'(bank_of(second_index) >> 1);
+      end
+    end
+
+    for (genvar half = 0; half < HALVES; half++) begin : g_return
+      assign half_data[half] = bank_rdata[HALVES*return_group[half]+half];
+    end
+  end else begin : g_return_bank
+    for (genvar half = 0; half < HALVES; half++) begin : g_return
+      assign half_data[half] = bank_rdata[half];
+    end
+  end
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
-  // Returns enter in sequence order, then a direct flit, whose sequence is
-  // always above the pair that was read before it.
 
-  logic [QUEUE_BITS-1:0] queue_tail;
-  logic                  push_direct;
-
-  assign queue_tail  = queue_head + QUEUE_BITS'(queue_count);
   assign push_direct = direct && !(bypass && pop);
 
-  always_ff @(posedge clk) begin
-    if (return_count != '0) begin
-      queue[queue_tail] <= return_data[0];
-    end
-    if (return_count == 2'd2) begin
-      queue[queue_tail+1'b1] <= return_data[1];
-    end
-    if (push_direct) begin
-      queue[queue_tail+QUEUE_BITS'(return_count)] <= store.wr_payload;
-    end
-  end
+  jj_reorder_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk           (clk),
+      .clear         (clear),
+      .return_count  (return_count),
+      .return_first  (return_first),
+      .half_data     (half_data),
+      .push_direct   (push_direct),
+      .direct_payload(store.wr_payload),
+      .pop           (queue_pop),
+      .count         (queue_count),
+      .head_payload  (queue_payload)
+  );
+
+  // ==========================================================================
+  // Stored mark of the next arrival
+  // ==========================================================================
+  // The RX checker announces every data flit one cycle before its write, so
+  // the present bit of that flit is looked up a cycle early and registered.
+  // This keeps the 1-of-DEPTH select out of the path from the arrival to the
+  // bank enables.
+
+  index_t next_index;
+
+  assign next_index = index_t'(store.next_seq);
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      queue_head  <= '0;
-      queue_count <= '0;
+      stored_q <= 1'b0;
     end else begin
-      queue_head <= queue_head + QUEUE_BITS'(queue_pop);
-      queue_count <= queue_count + fill_t'(return_count) + fill_t'(push_direct) -
-          fill_t'(queue_pop);
+      stored_q <= (present[next_index] && !(read_first && read_index == next_index) &&
+          !(read_second && second_index == next_index)) || (keep && write_index == next_index);
     end
   end
 

@@ -191,12 +191,10 @@ module jj_dll
   logic        [                2:0]                  tx_crc_stage_en;
   logic                                               tx_rs_en;
   logic        [   REPLAY_BANKS-1:0]                  replay_bank_en;
-  logic        [   REPLAY_BANKS-1:0]                  replay_bank_sleep;
   seq_t                                               tx_next;
   seq_t                                               tx_oldest;
   logic                                               window_full;
   logic                                               replay_empty;
-  logic                                               replay_event;
   logic                                               go_back_event;
   logic                                               replay_protocol;
   logic                                               flit_sent;
@@ -247,12 +245,10 @@ module jj_dll
       .peer          (peer.dst),
       .replay        (replay.buffer),
       .bank_en       (replay_bank_en),
-      .bank_sleep    (replay_bank_sleep),
       .next_seq      (tx_next),
       .oldest_seq    (tx_oldest),
       .window_full   (window_full),
       .empty         (replay_empty),
-      .replay_event  (replay_event),
       .go_back_event (go_back_event),
       .protocol_event(replay_protocol)
   );
@@ -350,7 +346,6 @@ module jj_dll
   logic                 window_error;
   seq_t                 rx_high;
   logic [ROB_BANKS-1:0] rob_bank_en;
-  logic [ROB_BANKS-1:0] rob_bank_sleep;
   logic                 rx_desc_error;
   logic                 rx_busy;
 
@@ -406,15 +401,14 @@ module jj_dll
   jj_reorder_buf #(
       .DEPTH(DEPTH)
   ) u_reorder_buf (
-      .clk       (datapath_clk),
-      .rst       (rst),
-      .link_down (link_down),
-      .sleep_all (datapath_sleep),
-      .store     (rob.rob),
-      .status    (rx_local.rob),
-      .stream    (rx_payload.src),
-      .bank_en   (rob_bank_en),
-      .bank_sleep(rob_bank_sleep)
+      .clk      (datapath_clk),
+      .rst      (rst),
+      .link_down(link_down),
+      .sleep_all(datapath_sleep),
+      .store    (rob.rob),
+      .status   (rx_local.rob),
+      .stream   (rx_payload.src),
+      .bank_en  (rob_bank_en)
   );
 
   jj_rx_unpack #(
@@ -525,8 +519,8 @@ module jj_dll
   logic             tx_fatal_q;
   logic             rx_framing_q;
   logic [13:0]      int_event;
-  logic [11:0][1:0] event_count;
-  logic [ 8:0]      engine_en;
+  logic [13:0][1:0] event_count;
+  logic [ 9:0]      engine_en;
 
   jj_apb_cdc u_apb_cdc (
       .apb_clk     (apb_clk),
@@ -593,10 +587,12 @@ module jj_dll
     event_count[9]  = {1'b0, stamp.take && msg_is_retry(stamp.msg)};
     event_count[10] = {1'b0, null_sent};
     event_count[11] = {1'b0, link_down_event};
+    event_count[12] = {1'b0, rx_flit_drop};
+    event_count[13] = {1'b0, rx_go_back};
   end
 
   assign engine_en = {
-    rx_crc_stage_en, rx_fec_stage_en[1], rx_fec_stage_en[0], tx_rs_en, tx_crc_stage_en
+    window_full, rx_crc_stage_en, rx_fec_stage_en[1], rx_fec_stage_en[0], tx_rs_en, tx_crc_stage_en
   };
 
   jj_regs #(
@@ -639,6 +635,7 @@ module jj_dll
       .rx_ack        (rx_local.ack),
       .rx_high       (rx_high),
       .credit_held   (credit_held),
+      .lane_fault    (rx_lane_fault),
       .int_event     (int_event),
       .irq           (irq),
       .event_count   (event_count),
@@ -646,20 +643,5 @@ module jj_dll
       .replay_bank_en(replay_bank_en),
       .rob_bank_en   (rob_bank_en)
   );
-
-  // ==========================================================================
-  // Status kept for lane repair and the datapath sleep
-  // ==========================================================================
-
-  logic unused_later;
-  assign unused_later = ^{
-    window_full,
-    replay_event,
-    rx_go_back,
-    rx_lane_fault,
-    rx_flit_drop,
-    replay_bank_sleep,
-    rob_bank_sleep
-  };
 
 endmodule
