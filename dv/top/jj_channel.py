@@ -87,6 +87,7 @@ class FecOutcome:
     crc_fail: bool = False
     miscorrected: bool = False
     residual: bool = False
+    dropped: bool = False
 
 
 def decode_codeword(raw, codeword):
@@ -384,6 +385,8 @@ class WireTap:
         self.in_training = False
         self.live = None
         self.count = 0
+        self.silent = False
+        self.flit_dropped = False
 
         # Width switch, followed from the headers of this direction
         self.strobes = 0
@@ -427,11 +430,12 @@ class WireTap:
             error |= burst << (WORD_BITS * chunk + start)
         return error
 
-    def strobe(self, cycle, words, lane_en, garbage=None):
+    def strobe(self, cycle, words, lane_en, garbage=None, dark=()):
         """Words of one strobe cycle. Returns the words after impairments.
 
         garbage maps a lane to the word that replaces its own, for a lane
-        that is down.
+        that is down. A flit with a word on a dark lane (phy_rx_lane_up low
+        at the far end) is never framed there.
         """
         garbage = garbage or {}
         out = list(words)
@@ -485,6 +489,9 @@ class WireTap:
         if self.word_index == 0:
             self.first_cycle = cycle
             self.flit_error = self._choose_error(plain[0] & 0xFFFFFFFF)
+            self.flit_dropped = False
+        if self.silent or any(lane in dark for lane in range(width)):
+            self.flit_dropped = True
         for lane in range(width):
             chunk = self.word_index * width + lane
             if lane in garbage:
@@ -517,6 +524,11 @@ class WireTap:
             record.sealed = flit_is_sealed(flit)
         if self.flit_error:
             record.outcome = decode(flit ^ self.flit_error, flit)
+
+        # The far receiver takes no word of this flit, so no counter moves
+        if self.flit_dropped:
+            record.error = record.error or UNCORRECTABLE
+            record.outcome = FecOutcome(crc_fail=True, dropped=True)
         self.count += 1
         self.words = []
         self.word_index = 0
@@ -579,6 +591,7 @@ class Direction:
         self.spoil_last = False
         self.spoiled = []
         self.line_cycles = deque([0] * delay)
+        self.silent = False
 
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
@@ -594,6 +607,11 @@ class Direction:
             self.held.add(lane)
         else:
             self.held.discard(lane)
+
+    def silence(self):
+        """The far PHY presents no word, with every lane kept up, until the
+        transmitter sends training words again."""
+        self.silent = True
 
     def inject_wake(self, cycles=1):
         self.wake_pulses = max(self.wake_pulses, cycles)
@@ -624,7 +642,10 @@ class Direction:
             garbage = {lane: self.rng.getrandbits(WORD_BITS) for lane in self.down}
             for lane in self.held:
                 garbage.setdefault(lane, self.rng.getrandbits(WORD_BITS))
-            words = self.tap.strobe(cycle, tx_words, tx_lane_en, garbage)
+            if self.silent and training_fields(tx_words[0]) is not None:
+                self.silent = False
+            self.tap.silent = self.silent
+            words = self.tap.strobe(cycle, tx_words, tx_lane_en, garbage, dark=self.down)
             for lane in self.lingering:
                 words[lane] = 0
             words = [self.skews[lane].push(words[lane]) for lane in range(self.lanes)]
@@ -652,7 +673,8 @@ class Direction:
         if self.wake_pulses:
             wake_req = 1
             self.wake_pulses -= 1
-        self.line.append((strobe, words, (self.enabled | up_mask) & ~down_mask, wake_req))
+        valid = strobe and not self.tap.silent
+        self.line.append((valid, words, (self.enabled | up_mask) & ~down_mask, wake_req))
         self.line_cycles.append(cycle)
         self.line_cycles.popleft()
         return self.line.popleft()

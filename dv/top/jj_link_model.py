@@ -358,9 +358,10 @@ class WireChecker:
             self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
         outcome = record.outcome if record.corrupted else FecOutcome()
         trusted = not outcome.crc_fail
-        self.rx.corrected += outcome.corrected
-        self.rx.uncorrectable += int(outcome.uncorrectable)
-        self.rx.crc_fail += int(outcome.crc_fail)
+        if not outcome.dropped:
+            self.rx.corrected += outcome.corrected
+            self.rx.uncorrectable += int(outcome.uncorrectable)
+            self.rx.crc_fail += int(outcome.crc_fail)
 
         # ACK order
         ack = header["ack"]
@@ -870,6 +871,10 @@ class LaneWords:
 COUNTDOWN_START = 31
 SWITCH_WCOUNT_ALIGN = 8
 
+# Headers that may pass between a countdown cut by a retrain and the RETRAIN
+# message: overdue CREDITs of every class and pending RETRYs go first
+STOP_SLACK = 8
+
 
 class WidthMonitor:
     """Predicts widths and SWITCH_SEQ of one direction and checks the countdown.
@@ -898,6 +903,7 @@ class WidthMonitor:
         self.countdowns = []
         self.abandoned = 0
         self.retry_in_countdown = 0
+        self.stopped = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -911,6 +917,7 @@ class WidthMonitor:
         if self.count is not None:
             self.abandoned += 1
         self.count = None
+        self.stopped = None
         self.switch_index = None
         self.rx_switch_pending = False
         if not live:
@@ -925,6 +932,23 @@ class WidthMonitor:
         trusted = not (record.corrupted and record.outcome.crc_fail)
         if kind == "WIDTH_REQ":
             self.requested = fields["arg"]
+        # A retrain stops the countdown, and its RETRAIN or training words
+        # must follow within STOP_SLACK flits (section 8.4)
+        if self.stopped is not None:
+            text, left, switch = self.stopped
+            if kind == "RETRAIN":
+                self.stopped = None
+            elif kind == "WIDTH_SWITCH" and switch:
+                self.stopped = (text, left, False)
+            elif left <= 1 or kind == "WIDTH_SWITCH":
+                self.error(text)
+                self.stopped = None
+            else:
+                self.stopped = (text, left - 1, switch)
+            return
+        if self.count is not None and kind == "RETRAIN":
+            self.count = None
+            self.abandoned += 1
         if self.count is not None:
             self.count -= 1
             if kind == "RETRY":
@@ -933,7 +957,11 @@ class WidthMonitor:
                 if self.retries > 1:
                     self.error(f"wire flit {record.index}: second RETRY in one countdown")
             elif kind != "WIDTH_SWITCH" or fields["arg"] != self.count:
-                self.error(f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due")
+                self.stopped = (f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due, "
+                                f"and no retrain follows", STOP_SLACK, True)
+                self.count = None
+                self.abandoned += 1
+                return
             if self.count == 1:
                 self.switch_index = record.index + 1
                 self.count = None
