@@ -14,7 +14,7 @@ from link_power import (CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_C
                         power_link_up)
 
 INT_GO_BACK = 1 << 11
-INT_CRC = (1 << 9) | (1 << 10)
+MSG_RETRAIN = 8 << 5
 
 # Training of section 5.5: 64 sequences of 8 word slots once aligned
 SEQUENCE_WORDS = 8
@@ -29,6 +29,9 @@ CRC_WINDOW_MAX = 0xFFFFF
 # Latest arrival of a health-timeout retrain on the wire after the last
 # trusted header: channel delay, RX and TX latency and one flit
 HEALTH_SLACK = 8 + 16 + 12 + 16
+
+# TX latency of section 2.8 and one more cycle for the state change
+WAKE_MARGIN = 12 + 1
 
 
 def option(name, default):
@@ -50,10 +53,17 @@ class RetrainMonitor:
         self.gobacks = {name: 0 for name in "ab"}
         self.retrain_msgs = {name: [] for name in "ab"}
         self.after_retrain = {name: None for name in "ab"}
+        self.wake_low = {name: [] for name in "ab"}
         for name in "ab":
             tap = env.directions[name].tap
             tap.epoch_listeners.append(self._training(name, tap))
             tap.listeners.append(self._flit(name, tap))
+        env.sample(self._wake)
+
+    def _wake(self, cycle):
+        for name, end in self.env.ends.items():
+            if not int(end.sig["phy_wake_req"].value):
+                self.wake_low[name].append(cycle)
 
     def _training(self, name, tap):
         def training(live):
@@ -105,7 +115,7 @@ async def request(env, names):
     await Combine(*writes)
 
 
-async def wait_training(env, monitor, since, limit=4000):
+async def wait_training(env, monitor, since, limit=TRAIN_LIMIT + 500):
     """Wait until both directions have trained since cycle since and run flits again."""
     start = env.cycle
     while True:
@@ -150,6 +160,12 @@ async def check_retrains(env, monitor, since, retrains):
             length = run["end"] - run["start"]
             if length >= TRAIN_LIMIT:
                 env.errors.append(f"{name}->{env.far(name)}: training of {length} cycles, TRAIN_TIMEOUT {TRAIN_LIMIT}")
+            # phy_wake_req stays high through the retrain, and the last
+            # cycles before the first flit leave room for the TX latency
+            low = [cycle for cycle in monitor.wake_low[name] if run["start"] <= cycle < run["end"] - WAKE_MARGIN]
+            if low:
+                env.errors.append(f"end {name}: phy_wake_req low in cycles {low[:4]} of its training "
+                                  f"from {run['start']} to {run['end']}")
             if option("JJ_TRAINING_MIN", 0) and run["words"] < TRAINING_SEQUENCES * SEQUENCE_WORDS:
                 env.errors.append(f"{name}->{env.far(name)}: {run['words']} training word slots, at least "
                                   f"{TRAINING_SEQUENCES * SEQUENCE_WORDS} due")
@@ -181,6 +197,8 @@ async def check_retrains(env, monitor, since, retrains):
             env.errors.append(f"end {name}: INT_STATUS {status:#06x} without RETRAIN and GO_BACK")
         if status & INT_LINK_DOWN:
             env.errors.append(f"end {name}: LINK_DOWN in a retrain")
+        if int(end.sig["phy_wake_req"].value):
+            env.errors.append(f"end {name}: phy_wake_req high after the retrain")
         irq = int(end.sig["irq"].value)
         if irq != int(retrains > 0):
             env.errors.append(f"end {name}: irq {irq} with INT_ENABLE at RETRAIN and {retrains} retrains")
@@ -259,7 +277,7 @@ async def retrain_crc_burst(dut):
         assert stamped and stamped[0] >= tap.flits[first + CRC_LIMIT - 1].last_cycle, \
             f"end b stamped RETRAIN at {stamped} before failure {CRC_LIMIT} of the burst"
     else:
-        await env.cycles(600)
+        await env.cycles(300)
     await finish_retrain(env, monitor, since, retrains, (INT_RETRAIN if retrains else 0) | INT_ERRORS)
 
 
@@ -281,7 +299,7 @@ async def retrain_silent(dut):
     await env.cycles(200)
     since = env.cycle
     env.directions["a"].silence()
-    await wait_training(env, monitor, since, limit=HEALTH_LIMIT + 4000)
+    await wait_training(env, monitor, since, limit=HEALTH_LIMIT + TRAIN_LIMIT + 500)
 
     # The last trusted header left end a just before the silence
     stamped = [cycle for cycle in monitor.retrain_msgs["b"] if cycle >= since]
@@ -303,11 +321,16 @@ async def retrain_silent(dut):
 async def retrain_request(dut):
     """RETRAIN_REQ at end a, end b or both at once (JJ_WHERE a, b or ab), on
     a quiet link with credits held, under traffic or both (JJ_PHASES quiet,
-    traffic or both)."""
+    traffic or both). With JJ_LOSE set, every RETRAIN message fails its CRC,
+    so the far end joins on the training words."""
     where = option("JJ_WHERE", "a")
     phases = option("JJ_PHASES", "both")
     env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
     monitor = await retrain_link_up(env)
+    lose = option("JJ_LOSE", 0)
+    if lose:
+        for name in where:
+            env.plans[name].forced_header = lambda header: header & 0x7FF == MSG_RETRAIN
     since = env.cycle
     if phases != "traffic":
         await retrain_quiet(env, monitor, where)
@@ -319,7 +342,7 @@ async def retrain_request(dut):
         expected = requests if name in where else 0
         if len(sent) > expected or (len(where) == 1 and len(sent) != expected):
             env.errors.append(f"end {name}: RETRAIN stamped at {sent}, {expected} requests")
-    await finish_retrain(env, monitor, since, requests, INT_RETRAIN | INT_GO_BACK)
+    await finish_retrain(env, monitor, since, requests, INT_RETRAIN | (INT_ERRORS if lose else INT_GO_BACK))
 
 
 async def retrain_quiet(env, monitor, where):
@@ -343,8 +366,8 @@ async def retrain_quiet(env, monitor, where):
 
 
 async def retrain_traffic(env, monitor, where):
-    env.offer("a", 150)
-    env.offer("b", 150)
+    env.offer("a", 120)
+    env.offer("b", 120)
     await env.cycles(300)
     since = env.cycle
     await request(env, where)
@@ -501,7 +524,7 @@ async def retrain_window_full(dut):
     env.offer("a", 350)
     env.offer("b", 40)
     env.rx_stall["b"] = True
-    await env.cycles(800)
+    await env.cycles(600)
     tx_seq = await env.ends["a"].read("TX_SEQ")
     in_flight = ((tx_seq & 0x3FF) - (tx_seq >> 16)) % 1024
     assert in_flight == window, f"end a: {in_flight} flits in flight, window {window}"

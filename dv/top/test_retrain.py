@@ -43,6 +43,11 @@ def test_retrain_request(where, phases):
     run("retrain_request", JJ_WHERE=where, JJ_PHASES=phases)
 
 
+# The RETRAIN message fails its CRC, so the far end joins on the training words
+def test_retrain_request_lost():
+    run("retrain_request", JJ_WHERE="b", JJ_PHASES="traffic", JJ_LOSE=1)
+
+
 @JOINER_SHORT
 def test_retrain_training_length():
     run("retrain_request", JJ_WHERE="b", JJ_PHASES="quiet", JJ_TRAINING_MIN=1)
