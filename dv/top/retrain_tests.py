@@ -97,6 +97,18 @@ class RetrainMonitor:
         return [run for run in self.runs[name] if run["start"] >= cycle]
 
 
+def skew_lanes(env):
+    """Lane skew and bit offsets of JJ_SKEW (none, words, bits or both) in
+    both directions. The silent and lost-lane cases run without, because the
+    channel model marks their lost flits before the skew."""
+    skew = option("JJ_SKEW", "none")
+    if skew == "none":
+        return
+    for name in "ab":
+        env.directions[name].set_skew(random_skews(env.rng, env.lanes, 8 if skew != "bits" else 0, skew != "words"))
+        env.dut._log.info("%s->%s skews %s", name, env.far(name), env.directions[name].skew_values)
+
+
 async def retrain_link_up(env, width=None):
     """Bring the link up and set the limits and interrupt enables of the test."""
     await power_link_up(env, width)
@@ -242,18 +254,12 @@ async def finish_retrain(env, monitor, since, retrains, allowed):
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def retrain_crc_burst(dut):
     """A burst of consecutive CRC failures one under or one over CRC_THRESHOLD
-    (JJ_BURST under or over), with lane skew and bit offsets if JJ_SKEW is
-    words, bits or both."""
+    (JJ_BURST under or over)."""
     burst = option("JJ_BURST", "over")
     count = CRC_LIMIT - 1 if burst == "under" else CRC_LIMIT + 1
     retrains = int(burst != "under")
     env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
-    skew = option("JJ_SKEW", "none")
-    for name in "ab":
-        if skew != "none":
-            env.directions[name].set_skew(random_skews(env.rng, env.lanes, 8 if skew != "bits" else 0,
-                                                       skew != "words"))
-        dut._log.info("%s->%s skews %s", name, env.far(name), env.directions[name].skew_values)
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     receiver = env.ends["b"]
     await receiver.write("CRC_THRESHOLD", CRC_LIMIT)
@@ -326,6 +332,7 @@ async def retrain_request(dut):
     where = option("JJ_WHERE", "a")
     phases = option("JJ_PHASES", "both")
     env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     lose = option("JJ_LOSE", 0)
     if lose:
@@ -407,6 +414,7 @@ async def retrain_selective(dut):
     """RETRAIN_REQ at end a once end b asked for a lost flit, whose first
     replay is lost too, so the hole is still open when training starts."""
     env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     env.offer("a", 250)
     env.offer("b", 60)
@@ -444,6 +452,7 @@ async def retrain_selective(dut):
 async def retrain_goback(dut):
     """RETRAIN_REQ at end a while its go-back walk resends a full window."""
     env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64], release_delay=(0, 8))
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     env.offer("a", 400)
     env.offer("b", 40)
@@ -481,6 +490,7 @@ async def retrain_countdown(dut):
     """RETRAIN_REQ at end a during its countdown from x4 to x2: the change is
     abandoned, training runs at x4, and the change is made after it."""
     env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     env.offer("a", 300)
     env.offer("b", 200)
@@ -519,6 +529,7 @@ async def retrain_window_full(dut):
     """RETRAIN_REQ at end b while end a waits at window full behind b's
     stalled RX stream. N, U, R and H are the same after the retrain."""
     env = PowerEnv(dut, beat_mode="full", lengths=[16], release_delay=(0, 8))
+    skew_lanes(env)
     monitor = await retrain_link_up(env)
     window = min(env.depth.values())
     env.offer("a", 350)

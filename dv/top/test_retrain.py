@@ -71,3 +71,24 @@ def test_retrain_countdown():
 
 def test_retrain_window_full():
     run("retrain_window_full")
+
+
+# ============================================================================
+# Longer runs with lane skew and bit offsets
+# ============================================================================
+
+
+@pytest.mark.long
+@RETRAIN_CHAIN
+@pytest.mark.parametrize("testcase,options", [
+    ("retrain_crc_burst", dict(JJ_BURST="over")),
+    ("retrain_request", dict(JJ_WHERE="a", JJ_PHASES="both")),
+    ("retrain_request", dict(JJ_WHERE="b", JJ_PHASES="both")),
+    ("retrain_request", dict(JJ_WHERE="ab", JJ_PHASES="both")),
+    ("retrain_selective", {}),
+    ("retrain_goback", {}),
+    ("retrain_countdown", {}),
+    ("retrain_window_full", {}),
+], ids=["crc_burst", "request_a", "request_b", "request_ab", "selective", "goback", "countdown", "window_full"])
+def test_retrain_skew_long(testcase, options):
+    run(testcase, JJ_SKEW="both", **options)
