@@ -80,6 +80,7 @@ def test_retrain_window_full():
 
 @pytest.mark.long
 @RETRAIN_CHAIN
+@JOINER_SHORT
 @pytest.mark.parametrize("testcase,options", [
     ("retrain_crc_burst", dict(JJ_BURST="over")),
     ("retrain_request", dict(JJ_WHERE="a", JJ_PHASES="both")),
@@ -91,4 +92,4 @@ def test_retrain_window_full():
     ("retrain_window_full", {}),
 ], ids=["crc_burst", "request_a", "request_b", "request_ab", "selective", "goback", "countdown", "window_full"])
 def test_retrain_skew_long(testcase, options):
-    run(testcase, JJ_SKEW="both", **options)
+    run(testcase, JJ_SKEW="both", JJ_TRAINING_MIN=1, **options)
