@@ -318,6 +318,7 @@ class WireChecker:
         self.far_ack = SEQ_MOD - 1
         self.tx = LinkCounters()
         self.rx = LinkCounters()
+        self.down_at = None
         self.reset_epoch()
 
     def reset_epoch(self):
@@ -342,9 +343,31 @@ class WireChecker:
 
     def epoch(self, live):
         """Training seen on the wire. LIVE 0 means the sender's state is fresh."""
+        if self.down_at is not None and live:
+            self.error(f"wire flit {self.down_at}: null SEQ 0 of a link-down, then training with LIVE = 1")
+        self.down_at = None
         if not live:
             self.reset_epoch()
         self.since_credit = {}
+
+    def _link_down(self, record, header):
+        """A null flit that restarts SEQ at 0, as a sender does after its link-down.
+
+        The sender's own training with LIVE = 0 must follow before any data
+        flit, which confirms the link-down.
+        """
+        if header["data"]:
+            if self.down_at is not None:
+                self.error(f"wire flit {record.index}: data flit after the null SEQ 0 of a link-down "
+                           f"(wire flit {self.down_at}) and before training")
+            return
+        if header["seq"] or self.down_at is not None:
+            return
+        backwards = self.last_ack is not None and distance(header["ack"], self.last_ack) > SEQ_MOD // 2
+        if self.next_new or backwards:
+            self.down_at = record.index
+            self.next_new = 0
+            self.last_ack = None
 
     def far_header(self, header):
         """A trusted header from the far end (reverse direction)."""
@@ -361,6 +384,9 @@ class WireChecker:
         self.rx.corrected += outcome.corrected
         self.rx.uncorrectable += int(outcome.uncorrectable)
         self.rx.crc_fail += int(outcome.crc_fail)
+
+        # Null flits between a link-down and the training that follows it
+        self._link_down(record, header)
 
         # ACK order
         ack = header["ack"]

@@ -14,10 +14,6 @@ MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model
 LAST_FLIT_DROPPED = pytest.mark.xfail(
     reason="the far receiver does not count the corrupted last flit before the lanes stop, so CRC_FAIL "
            "and UNCORRECTABLE read 0 where 1 is due", strict=False)
-WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
-    reason="after its link-down end a sends two null flits with SEQ 0 before its training words start, "
-           "and the channel model takes them as a SEQ error because it restarts SEQ only at LIVE = 0 training",
-    strict=False)
 
 
 def run(testcase, **env):
@@ -58,7 +54,6 @@ def test_idle_core_reset():
     run("idle_core_reset")
 
 
-@WAKE_TIMEOUT_SEQ
 def test_idle_wake_timeout():
     run("idle_wake_timeout")
 

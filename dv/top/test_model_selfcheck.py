@@ -463,3 +463,48 @@ def test_idle_monitor_rules():
     monitor.errors.clear()
     send("b", 7)
     assert any("IDLE_NAK number 2" in text for text in monitor.errors), monitor.errors
+
+
+# ============================================================================
+# Null flits after a link-down
+# ============================================================================
+
+
+@pytest.mark.parametrize("after", ["training0", "training1", "data"])
+def test_wire_checker_link_down_nulls(after):
+    checker = WireChecker("a", 4, 256)
+    index = [0]
+
+    def send(seq, ack, data=False):
+        header = (int(data) << 31) | (seq << 21) | (ack << 11) | 0x400
+        flit = seal(header, (3 | (0xAB << 16)) if data else 0)
+        checker.flit(WireFlit(index[0], flit, 16, index[0], index[0]))
+        index[0] += 1
+
+    checker.epoch(0)
+    for seq in range(5):
+        send(seq, 20 + seq, data=True)
+    send(5, 30)
+    assert not checker.errors, checker.errors
+    send(0, 0x3FF)
+    send(0, 0x3FF)
+    assert not checker.errors, checker.errors
+    if after == "training0":
+        checker.epoch(0)
+        send(0, 0x3FF)
+        send(0, 0x3FF, data=True)
+        assert not checker.errors, checker.errors
+    elif after == "training1":
+        checker.epoch(1)
+        assert any("training with LIVE = 1" in text for text in checker.errors), checker.errors
+    else:
+        send(0, 0x3FF, data=True)
+        assert any("before training" in text for text in checker.errors), checker.errors
+
+
+def test_wire_checker_null_seq_still_checked():
+    checker = WireChecker("a", 4, 256)
+    header = (1 << 31) | (0 << 21) | (7 << 11) | 0x400
+    checker.flit(WireFlit(0, seal(header, 3 | (0xAB << 16)), 16, 0, 0))
+    checker.flit(WireFlit(1, seal((4 << 21) | (7 << 11) | 0x400, 0), 16, 1, 1))
+    assert any("null SEQ 4, expected 1" in text for text in checker.errors), checker.errors
