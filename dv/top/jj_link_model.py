@@ -904,8 +904,9 @@ class WidthMonitor:
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
     with at most one RETRY in place of a count, and the switch flit starts at
     a wire-word count that is a multiple of 8. The sender records the SEQ of
-    the switch flit, and the receiver that of the first trusted flit from the
-    switch flit on.
+    the switch flit. A receiver that trusted a countdown header records that
+    of the first trusted flit from the switch flit on, and one that trusted
+    none keeps the old width and its old RX_SWITCH.
     """
 
     def __init__(self, name, tap):
@@ -918,9 +919,11 @@ class WidthMonitor:
         self.retries = 0
         self.switch_index = None
         self.switches = []
-        self.tx_switch = None
-        self.rx_switch = None
+        self.tx_switch = 0
+        self.rx_switch = 0
         self.rx_switch_pending = False
+        self.placed = False
+        self.unseen = 0
         self.countdowns = []
         self.abandoned = 0
         self.retry_in_countdown = 0
@@ -939,7 +942,10 @@ class WidthMonitor:
         self.count = None
         self.switch_index = None
         self.rx_switch_pending = False
-        if not live:
+
+        # A core reset also trains with LIVE = 0, so SWITCH_SEQ is unknown
+        # afterwards unless no switch flit was ever sent
+        if not live and self.switches:
             self.tx_switch = self.rx_switch = None
 
     def grant(self, width):
@@ -960,6 +966,8 @@ class WidthMonitor:
                     self.error(f"wire flit {record.index}: second RETRY in one countdown")
             elif kind != "WIDTH_SWITCH" or fields["arg"] != self.count:
                 self.error(f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due")
+            else:
+                self.placed |= trusted
             if self.count == 1:
                 self.switch_index = record.index + 1
                 self.count = None
@@ -971,6 +979,7 @@ class WidthMonitor:
                            f"with grant {self.granted}")
             self.count = fields["arg"]
             self.retries = 0
+            self.placed = trusted
             self.countdowns.append(record.index)
             if self.count == 1:
                 self.switch_index = record.index + 1
@@ -990,7 +999,8 @@ class WidthMonitor:
                                f"{self.requested}")
             self.switches.append(record.index)
             self.tx_switch = record.seq
-            self.rx_switch_pending = True
+            self.rx_switch_pending = self.placed
+            self.unseen += int(not self.placed)
         if self.rx_switch_pending and trusted:
             self.rx_switch = record.seq
             self.rx_switch_pending = False

@@ -43,6 +43,7 @@ INT_NAMES = ["LINK_UP", "LINK_DOWN", "TRAIN_TIMEOUT", "RETRAIN", "WIDTH_CHANGE",
 INT_LINK_UP = 1 << 0
 INT_ERRORS = (1 << 9) | (1 << 10) | (1 << 11)
 STATE_NAMES = ["DISABLED", "TRAIN", "INIT", "ACTIVE", "IDLE_ENTRY", "SLEEP", "WAKE", "RETRAIN"]
+RECEIVE_COUNTERS = ("FLITS_RX", "CORRECTED", "UNCORRECTABLE", "CRC_FAIL", "DUPLICATE")
 
 
 class Watchdog(AssertionError):
@@ -474,8 +475,8 @@ class LinkEnv:
             plan.enabled = False
         await self.cycles(cycles or (4 * self.delay + 200 + self.release_delay[1]))
 
-    async def check_counters(self, exact=True):
-        """Counters of both ends against the channel records."""
+    async def check_counters(self, exact=True, skip=()):
+        """Counters of both ends against the channel records, except the (end, counter) pairs in skip."""
         for name in "ab":
             tx, rx = self.checkers[name].tx, self.checkers[name].rx
             sender = await self.ends[name].counters()
@@ -487,6 +488,8 @@ class LinkEnv:
                         ("DUPLICATE", receiver, rx.duplicate)]
             owner = {id(sender): name, id(receiver): self.far(name)}
             for counter, values, value in expected:
+                if (owner[id(values)], counter) in skip:
+                    continue
                 if exact and values[counter] != value:
                     self.errors.append(f"end {owner[id(values)]}: {counter} reads {values[counter]}, "
                                        f"channel model expects {value}")

@@ -10,17 +10,6 @@ DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
 BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
 
-# Expected failures, each with its reason
-SWITCH_UNSEEN = pytest.mark.xfail(
-    reason="the width monitor expects RX_SWITCH to record the switch flit although the receiver trusted "
-           "no countdown header, while section 8.4 of the specification has that receiver keep the old width "
-           "and retrain, so it never learns of a switch flit", strict=False)
-RETRAIN_TOO_LATE = pytest.mark.xfail(
-    reason="the test expects the far end's retrain to cut the countdown, but the lane loss is seen at the "
-           "receiver and its RETRAIN needs about 29 cycles to reach the sender, longer than the rest of the "
-           "countdown at x16, and section 8.4 of the specification then lets the switch complete", strict=False)
-
-
 def run(testcase, build=None, **env):
     link_build.run(testcase, **(build or DEFAULT), module="width_tests",
                    extra_env={key: str(value) for key, value in env.items()})
@@ -44,7 +33,7 @@ def test_width_selective_retry():
     run("width_selective_retry")
 
 
-@pytest.mark.parametrize("loss", ["some", pytest.param("all", marks=SWITCH_UNSEEN), "switch"])
+@pytest.mark.parametrize("loss", ["some", "all", "switch"])
 def test_width_countdown_loss(loss):
     run("width_countdown_loss", JJ_LOSS=loss)
 
@@ -57,7 +46,6 @@ def test_width_lane_never_up():
     run("width_lane_never_up")
 
 
-@RETRAIN_TOO_LATE
 def test_width_lane_down_countdown():
     run("width_lane_down_countdown")
 

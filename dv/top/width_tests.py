@@ -7,7 +7,7 @@ import os
 import cocotb
 
 from jj_link_model import COUNTDOWN_START
-from link_env import INT_ERRORS
+from link_env import INT_ERRORS, RECEIVE_COUNTERS
 from link_power import (ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
                         lane_mask, power_link_up)
 
@@ -199,21 +199,32 @@ async def width_countdown_loss(dut):
     await env.set_ctrl("a", width=target)
     await env.wait_width("a", target, limit=12000)
     env.plans["a"].forced_header = None
+    monitor = env.widths["a"]
     counters = await env.ends["b"].counters()
     dut._log.info("end b after the change: %s", counters)
+
+    # Section 8.4: a receiver that trusts no countdown header keeps the old
+    # width, and its CRC failures start a retrain that trains at the new one
     if loss == "all":
+        assert monitor.unseen == 1, f"{monitor.unseen} switches unseen by end b, one expected"
         assert counters["RETRAINS"] >= 1, f"end b: no retrain with every countdown header lost, {counters}"
-        assert counters["LINK_DOWNS"] == 0, f"end b: link-down, {counters}"
         allowed = ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN
     else:
+        assert monitor.unseen == 0, "end b trusted no countdown header"
         assert counters["RETRAINS"] == 0, f"end b: retrain although a countdown header was trusted, {counters}"
+        await env.require_interrupts("b", INT_WIDTH_CHANGE)
         allowed = ALLOWED_WIDTH | INT_ERRORS
+    await env.require_interrupts("a", INT_WIDTH_CHANGE)
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down, {counters}"
     await env.drain(limit=100000, quiet=4000)
     await env.settle()
 
-    # With every count lost, b reads the flits after the switch at the old
-    # width, and the channel model cannot predict those failures
-    await env.check_counters(exact=loss != "all")
+    # With every count lost, b frames the flits after the switch at the old
+    # width, so its receive counters of that stretch follow no wire flit
+    skip = {("b", counter) for counter in RECEIVE_COUNTERS} if loss == "all" else set()
+    await env.check_counters(skip=skip)
     await env.check_interrupts(allowed)
     for name in "ab":
         await env.check_width(name)
@@ -302,9 +313,22 @@ async def width_lane_down_countdown(dut):
     await env.set_ctrl("a", width=4)
     await env.wait_width("a", 4, limit=15000)
     assert not env.hooks["a"], "the countdown never reached 20"
+
+    # The lost lane starts a retrain at b (section 10.1). The countdown at x16
+    # may end before that retrain reaches a, and section 8.4 then lets the
+    # switch stand, so either outcome must settle both ends at x4.
     counters = await env.ends["b"].counters()
-    assert counters["RETRAINS"] >= 1 and counters["LINK_DOWNS"] == 0, f"end b: {counters}"
-    assert env.widths["a"].abandoned >= 1, "the countdown was not cut by the retrain"
+    assert counters["RETRAINS"] >= 1, f"end b: {counters}"
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
+    monitor = env.widths["a"]
+    dut._log.info("countdowns at wire flits %s, switches %s, abandoned %d", monitor.countdowns, monitor.switches,
+                  monitor.abandoned)
+    assert len(monitor.switches) == 1, f"switch flits at {monitor.switches}, one expected"
+    assert len(monitor.countdowns) == 1 + monitor.abandoned, \
+        f"{len(monitor.countdowns)} countdowns with {monitor.abandoned} abandoned"
+    await env.require_interrupts("a", INT_WIDTH_CHANGE)
     await finish_width(env, ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN, exact=False)
 
 
