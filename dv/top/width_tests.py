@@ -329,7 +329,33 @@ async def width_lane_down_countdown(dut):
     assert len(monitor.countdowns) == 1 + monitor.abandoned, \
         f"{len(monitor.countdowns)} countdowns with {monitor.abandoned} abandoned"
     await env.require_interrupts("a", INT_WIDTH_CHANGE)
-    await finish_width(env, ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN, exact=False)
+    await env.drain(limit=100000, quiet=4000)
+    await env.settle()
+
+    # Every corrupted flit of a carries a word of the lost lane, and b drops
+    # it uncounted because the lane is not up (section 5.4)
+    rx = env.checkers["a"].rx
+    for record in env.directions["a"].tap.flits:
+        if record.corrupted:
+            rx.corrected -= record.outcome.corrected
+            rx.uncorrectable -= int(record.outcome.uncorrectable)
+            rx.crc_fail -= int(record.outcome.crc_fail)
+
+    # Clean flits still in b's alignment and deskew when the lane fell are
+    # cleared with them and resent, so only first receptions are exact
+    await env.check_counters(skip={("b", "FLITS_RX"), ("b", "DUPLICATE")})
+    counters = await env.ends["b"].counters()
+    first = counters["FLITS_RX"] - counters["DUPLICATE"]
+    assert first == rx.flits_rx - rx.duplicate, \
+        f"end b: FLITS_RX {counters['FLITS_RX']} less DUPLICATE {counters['DUPLICATE']} is {first}, " \
+        f"channel model expects {rx.flits_rx - rx.duplicate}"
+    assert counters["FLITS_RX"] <= rx.flits_rx, \
+        f"end b: FLITS_RX {counters['FLITS_RX']} above the {rx.flits_rx} trusted data flits on the wire"
+    dut._log.info("end b: %d clean flits dropped with the lost lane", rx.flits_rx - counters["FLITS_RX"])
+    await env.check_interrupts(ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN)
+    for name in "ab":
+        await env.check_width(name)
+    env.finish()
 
 
 # ============================================================================
