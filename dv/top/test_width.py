@@ -9,6 +9,7 @@ import link_build
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
 BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
+BUILD_64_1 = dict(lanes=16, depth_a=64, depth_b=64, classes=1)
 
 def run(testcase, build=None, **env):
     link_build.run(testcase, **(build or DEFAULT), module="width_tests",
@@ -23,6 +24,13 @@ def run(testcase, build=None, **env):
 @pytest.mark.parametrize("load", ["full", "light"])
 def test_width_random(load):
     run("width_random", JJ_LOAD=load, JJ_STEPS=5, JJ_PACKETS=300)
+
+
+# Short runs of the narrower builds and of the smallest window
+@pytest.mark.parametrize("build, load", [(BUILD_8, "full"), (BUILD_4, "light"), (BUILD_64_1, "full")],
+                         ids=["8", "4", "64-1"])
+def test_width_random_builds(build, load):
+    run("width_random", build, JJ_LOAD=load, JJ_STEPS=4, JJ_PACKETS=200)
 
 
 def test_width_during_goback():
