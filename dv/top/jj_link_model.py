@@ -1017,11 +1017,14 @@ class IdleMonitor:
     IDLE_REQ and IDLE_ACK ride on null flits only. A requester sends no new
     data flit from its IDLE_REQ until an IDLE_NAK is on the far wire or its
     lanes train again, and a responder none from its IDLE_ACK until it
-    trains again. Each trusted IDLE_REQ draws at most one IDLE_NAK.
+    trains again. Over the same span an end sends no WIDTH_REQ or
+    WIDTH_SWITCH, and no countdown of its own is running when it sends
+    either message. Each trusted IDLE_REQ draws at most one IDLE_NAK.
     """
 
-    def __init__(self, checkers, stale_window=120):
+    def __init__(self, checkers, stale_window=120, widths=None):
         self.checkers = checkers
+        self.widths = widths
         self.stale_window = stale_window
         self.nak_cycle = {name: None for name in checkers}
         self.errors = []
@@ -1062,6 +1065,10 @@ class IdleMonitor:
         if new and self.holding[name] is not None:
             self.error(f"{name}: new data flit SEQ {record.seq} (wire flit {record.index}) after its "
                        f"{self.holding[name]}")
+        if kind in ("WIDTH_REQ", "WIDTH_SWITCH") and self.holding[name] is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} after its {self.holding[name]}")
+        if kind in ("IDLE_REQ", "IDLE_ACK") and self.widths and self.widths[name].count is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} inside its own countdown")
         if kind == "IDLE_REQ":
             self.requests[name] += 1
             self.trusted_requests[name] += int(trusted)

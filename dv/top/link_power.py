@@ -64,7 +64,7 @@ class PowerEnv(LinkEnv):
         super().__init__(dut, **kwargs)
         self.widths = {name: WidthMonitor(f"{name}->{self.far(name)}", self.directions[name].tap)
                        for name in "ab"}
-        self.idle = IdleMonitor(self.checkers)
+        self.idle = IdleMonitor(self.checkers, widths=self.widths)
         self.ctrl = {name: CTRL_LINK_EN | (CODE_OF_WIDTH[self.lanes] << 8) for name in "ab"}
         self.hooks = {name: [] for name in "ab"}
         for name in "ab":

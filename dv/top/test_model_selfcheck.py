@@ -508,3 +508,31 @@ def test_wire_checker_null_seq_still_checked():
     checker.flit(WireFlit(0, seal(header, 3 | (0xAB << 16)), 16, 0, 0))
     checker.flit(WireFlit(1, seal((4 << 21) | (7 << 11) | 0x400, 0), 16, 1, 1))
     assert any("null SEQ 4, expected 1" in text for text in checker.errors), checker.errors
+
+
+def test_idle_monitor_width_after_idle():
+    checkers = {name: WireChecker(name, 4, 256) for name in "ab"}
+    monitor = IdleMonitor(checkers)
+    index = {"a": 0, "b": 0}
+
+    def send(name, control, argument=0):
+        header = (0x3FF << 11) | (control << 5) | argument
+        record = WireFlit(index[name], seal(header, 0), 16, 1000 * index[name], 1000 * index[name])
+        index[name] += 1
+        checkers[name].flit(record)
+        monitor.flit(name, record)
+
+    send("a", 2, 3)
+    send("a", 5)
+    send("a", 4, 31)
+    assert any("WIDTH_SWITCH at wire flit 2 after its IDLE_REQ" in text for text in monitor.errors), monitor.errors
+    monitor.errors.clear()
+    send("b", 7)
+    send("a", 2, 3)
+    send("b", 6)
+    send("b", 2, 2)
+    assert any("WIDTH_REQ at wire flit 2 after its IDLE_ACK" in text for text in monitor.errors), monitor.errors
+    monitor.epoch("b")
+    monitor.errors.clear()
+    send("b", 2, 2)
+    assert not monitor.errors, monitor.errors
