@@ -305,11 +305,21 @@ async def width_lane_down_countdown(dut):
     await env.cycles(200)
     lane = env.rng.randrange(4)
 
+    # The hook runs inside the channel step, so the loss is started from the
+    # next cycle, where garbage and phy_rx_lane_up low begin with one word
+    pending = []
+
     def drop(record, kind, fields):
         if kind == "WIDTH_SWITCH" and fields["arg"] == 20:
-            env.directions["a"].lane_down(lane, 300)
+            pending.append(record.index)
             env.hooks["a"].remove(drop)
+
+    def start_loss(cycle):
+        if pending:
+            pending.clear()
+            env.directions["a"].lane_down(lane, 300)
     env.hooks["a"].append(drop)
+    env.sample(start_loss)
     await env.set_ctrl("a", width=4)
     await env.wait_width("a", 4, limit=15000)
     assert not env.hooks["a"], "the countdown never reached 20"
@@ -341,8 +351,9 @@ async def width_lane_down_countdown(dut):
             rx.uncorrectable -= int(record.outcome.uncorrectable)
             rx.crc_fail -= int(record.outcome.crc_fail)
 
-    # Clean flits still in b's alignment and deskew when the lane fell are
-    # cleared with them and resent, so only first receptions are exact
+    # Section 5.4 clears the alignment and deskew of a lane when its
+    # phy_rx_lane_up falls, so clean flits still held there may be lost and
+    # resent, and only first receptions are exact
     await env.check_counters(skip={("b", "FLITS_RX"), ("b", "DUPLICATE")})
     counters = await env.ends["b"].counters()
     first = counters["FLITS_RX"] - counters["DUPLICATE"]
@@ -351,7 +362,7 @@ async def width_lane_down_countdown(dut):
         f"channel model expects {rx.flits_rx - rx.duplicate}"
     assert counters["FLITS_RX"] <= rx.flits_rx, \
         f"end b: FLITS_RX {counters['FLITS_RX']} above the {rx.flits_rx} trusted data flits on the wire"
-    dut._log.info("end b: %d clean flits dropped with the lost lane", rx.flits_rx - counters["FLITS_RX"])
+    dut._log.info("end b: %d clean flits lost with the lane", rx.flits_rx - counters["FLITS_RX"])
     await env.check_interrupts(ALLOWED_WIDTH | INT_ERRORS | INT_RETRAIN)
     for name in "ab":
         await env.check_width(name)
