@@ -343,10 +343,11 @@ async def width_lane_down_countdown(dut):
     await env.settle()
 
     # Every corrupted flit of a carries a word of the lost lane, and b drops
-    # it uncounted because the lane is not up (section 5.4)
+    # it uncounted because the lane is not up (section 5.4). A channel that
+    # marks such a flit as dropped has left it out of the counts already.
     rx = env.checkers["a"].rx
     for record in env.directions["a"].tap.flits:
-        if record.corrupted:
+        if record.corrupted and not getattr(record.outcome, "dropped", False):
             rx.corrected -= record.outcome.corrected
             rx.uncorrectable -= int(record.outcome.uncorrectable)
             rx.crc_fail -= int(record.outcome.crc_fail)
