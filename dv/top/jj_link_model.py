@@ -318,6 +318,7 @@ class WireChecker:
         self.far_ack = SEQ_MOD - 1
         self.tx = LinkCounters()
         self.rx = LinkCounters()
+        self.down_at = None
         self.reset_epoch()
 
     def reset_epoch(self):
@@ -342,9 +343,31 @@ class WireChecker:
 
     def epoch(self, live):
         """Training seen on the wire. LIVE 0 means the sender's state is fresh."""
+        if self.down_at is not None and live:
+            self.error(f"wire flit {self.down_at}: null SEQ 0 of a link-down, then training with LIVE = 1")
+        self.down_at = None
         if not live:
             self.reset_epoch()
         self.since_credit = {}
+
+    def _link_down(self, record, header):
+        """A null flit that restarts SEQ at 0, as a sender does after its link-down.
+
+        The sender's own training with LIVE = 0 must follow before any data
+        flit, which confirms the link-down.
+        """
+        if header["data"]:
+            if self.down_at is not None:
+                self.error(f"wire flit {record.index}: data flit after the null SEQ 0 of a link-down "
+                           f"(wire flit {self.down_at}) and before training")
+            return
+        if header["seq"] or self.down_at is not None:
+            return
+        backwards = self.last_ack is not None and distance(header["ack"], self.last_ack) > SEQ_MOD // 2
+        if self.next_new or backwards:
+            self.down_at = record.index
+            self.next_new = 0
+            self.last_ack = None
 
     def far_header(self, header):
         """A trusted header from the far end (reverse direction)."""
@@ -362,6 +385,9 @@ class WireChecker:
             self.rx.corrected += outcome.corrected
             self.rx.uncorrectable += int(outcome.uncorrectable)
             self.rx.crc_fail += int(outcome.crc_fail)
+
+        # Null flits between a link-down and the training that follows it
+        self._link_down(record, header)
 
         # ACK order
         ack = header["ack"]
@@ -883,8 +909,9 @@ class WidthMonitor:
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
     with at most one RETRY in place of a count, and the switch flit starts at
     a wire-word count that is a multiple of 8. The sender records the SEQ of
-    the switch flit, and the receiver that of the first trusted flit from the
-    switch flit on.
+    the switch flit. A receiver that trusted a countdown header records that
+    of the first trusted flit from the switch flit on, and one that trusted
+    none keeps the old width and its old RX_SWITCH.
     """
 
     def __init__(self, name, tap):
@@ -897,9 +924,11 @@ class WidthMonitor:
         self.retries = 0
         self.switch_index = None
         self.switches = []
-        self.tx_switch = None
-        self.rx_switch = None
+        self.tx_switch = 0
+        self.rx_switch = 0
         self.rx_switch_pending = False
+        self.placed = False
+        self.unseen = 0
         self.countdowns = []
         self.abandoned = 0
         self.retry_in_countdown = 0
@@ -920,7 +949,10 @@ class WidthMonitor:
         self.stopped = None
         self.switch_index = None
         self.rx_switch_pending = False
-        if not live:
+
+        # A core reset also trains with LIVE = 0, so SWITCH_SEQ is unknown
+        # afterwards unless no switch flit was ever sent
+        if not live and self.switches:
             self.tx_switch = self.rx_switch = None
 
     def grant(self, width):
@@ -962,6 +994,8 @@ class WidthMonitor:
                 self.count = None
                 self.abandoned += 1
                 return
+            else:
+                self.placed |= trusted
             if self.count == 1:
                 self.switch_index = record.index + 1
                 self.count = None
@@ -973,6 +1007,7 @@ class WidthMonitor:
                            f"with grant {self.granted}")
             self.count = fields["arg"]
             self.retries = 0
+            self.placed = trusted
             self.countdowns.append(record.index)
             if self.count == 1:
                 self.switch_index = record.index + 1
@@ -992,7 +1027,8 @@ class WidthMonitor:
                                f"{self.requested}")
             self.switches.append(record.index)
             self.tx_switch = record.seq
-            self.rx_switch_pending = True
+            self.rx_switch_pending = self.placed
+            self.unseen += int(not self.placed)
         if self.rx_switch_pending and trusted:
             self.rx_switch = record.seq
             self.rx_switch_pending = False
@@ -1009,11 +1045,14 @@ class IdleMonitor:
     IDLE_REQ and IDLE_ACK ride on null flits only. A requester sends no new
     data flit from its IDLE_REQ until an IDLE_NAK is on the far wire or its
     lanes train again, and a responder none from its IDLE_ACK until it
-    trains again. Each trusted IDLE_REQ draws at most one IDLE_NAK.
+    trains again. Over the same span an end sends no WIDTH_REQ or
+    WIDTH_SWITCH, and no countdown of its own is running when it sends
+    either message. Each trusted IDLE_REQ draws at most one IDLE_NAK.
     """
 
-    def __init__(self, checkers, stale_window=120):
+    def __init__(self, checkers, stale_window=120, widths=None):
         self.checkers = checkers
+        self.widths = widths
         self.stale_window = stale_window
         self.nak_cycle = {name: None for name in checkers}
         self.errors = []
@@ -1054,6 +1093,10 @@ class IdleMonitor:
         if new and self.holding[name] is not None:
             self.error(f"{name}: new data flit SEQ {record.seq} (wire flit {record.index}) after its "
                        f"{self.holding[name]}")
+        if kind in ("WIDTH_REQ", "WIDTH_SWITCH") and self.holding[name] is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} after its {self.holding[name]}")
+        if kind in ("IDLE_REQ", "IDLE_ACK") and self.widths and self.widths[name].count is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} inside its own countdown")
         if kind == "IDLE_REQ":
             self.requests[name] += 1
             self.trusted_requests[name] += int(trusted)

@@ -9,17 +9,7 @@ import link_build
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
 BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
-
-# Expected failures, each with its reason
-SWITCH_UNSEEN = pytest.mark.xfail(
-    reason="the width monitor expects RX_SWITCH to record the switch flit although the receiver trusted "
-           "no countdown header, while section 8.4 of the specification has that receiver keep the old width "
-           "and retrain, so it never learns of a switch flit", strict=False)
-RETRAIN_TOO_LATE = pytest.mark.xfail(
-    reason="the test expects the far end's retrain to cut the countdown, but the lane loss is seen at the "
-           "receiver and its RETRAIN needs about 29 cycles to reach the sender, longer than the rest of the "
-           "countdown at x16, and section 8.4 of the specification then lets the switch complete", strict=False)
-
+BUILD_64_1 = dict(lanes=16, depth_a=64, depth_b=64, classes=1)
 
 def run(testcase, build=None, **env):
     link_build.run(testcase, **(build or DEFAULT), module="width_tests",
@@ -36,6 +26,13 @@ def test_width_random(load):
     run("width_random", JJ_LOAD=load, JJ_STEPS=5, JJ_PACKETS=300)
 
 
+# Short runs of the narrower builds and of the smallest window
+@pytest.mark.parametrize("build, load", [(BUILD_8, "full"), (BUILD_4, "light"), (BUILD_64_1, "full")],
+                         ids=["8", "4", "64-1"])
+def test_width_random_builds(build, load):
+    run("width_random", build, JJ_LOAD=load, JJ_STEPS=4, JJ_PACKETS=200)
+
+
 def test_width_during_goback():
     run("width_during_goback")
 
@@ -44,7 +41,7 @@ def test_width_selective_retry():
     run("width_selective_retry")
 
 
-@pytest.mark.parametrize("loss", ["some", pytest.param("all", marks=SWITCH_UNSEEN), "switch"])
+@pytest.mark.parametrize("loss", ["some", "all", "switch"])
 def test_width_countdown_loss(loss):
     run("width_countdown_loss", JJ_LOSS=loss)
 
@@ -57,7 +54,6 @@ def test_width_lane_never_up():
     run("width_lane_never_up")
 
 
-@RETRAIN_TOO_LATE
 def test_width_lane_down_countdown():
     run("width_lane_down_countdown")
 
