@@ -216,6 +216,17 @@ def random_stream(seed, size=1 << 20):
     return path
 
 
+def changed_lines(relative, since):
+    """Line numbers of relative that differ from revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", relative], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows, ci_units = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -224,7 +235,10 @@ def draw(args):
         relative = str(path.relative_to(ROOT))
         if args.files and relative not in args.files:
             continue
+        changed = changed_lines(relative, args.since) if args.since else None
         for number, code, kind, variants in candidates(path):
+            if changed is not None and number not in changed:
+                continue
             pool[f"{relative}:{number}"] = (relative, number, code, kind, variants)
 
     listing = WORK / "candidates.txt"
@@ -363,6 +377,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default=SEED)
     draw_parser.add_argument("--files", nargs="*", default=[], help="draw only from these RTL files")
+    draw_parser.add_argument("--since", help="draw only from lines changed since this revision")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("-j", "--jobs", type=int, default=2)
