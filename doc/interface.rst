@@ -476,7 +476,9 @@ The same training procedure brings the link up (state TRAIN), retrains it (RETRA
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time, and the 64 sequences (512 word slots) give the far receiver ample time to align. If the far receiver has still not aligned, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
-A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1).
+A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit.
+
+The two ends complete their training at different times, because each counts its 64 sequences from its own alignment. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
 
 6 Link states
 =============
@@ -526,6 +528,8 @@ WAKE
 INIT to     TRAIN       Link-down: receive framing error
 IDLE_ENTRY
 ==========  ==========  ========================================================
+
+The two ends of a link leave TRAIN, RETRAIN and WAKE at different times. An end that has left one of them while the far end's training words still arrive stays in its new state (section 5.5).
 
 6.2 Initialization
 ------------------
@@ -708,9 +712,9 @@ A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP
 
 An end in INIT, ACTIVE or IDLE_ENTRY starts a retrain on any of the following:
 
-- The CRC failures (section 11.6) counted in the current window reach CRC_THRESHOLD, when it is not zero. Windows are consecutive and CRC_WINDOW cycles long, and the count restarts at zero at each window and at each retrain.
-- No trusted header has arrived for HEALTH_TIMEOUT cycles, when it is not zero. The timer runs only in INIT, ACTIVE and IDLE_ENTRY, and in IDLE_ENTRY only until the far end's lanes go quiet.
-- A training word arrives on an active receive lane where a flit word is expected.
+- The CRC failures (section 11.6) counted in the current window reach CRC_THRESHOLD, when it is not zero. Windows are consecutive and CRC_WINDOW cycles long, and the count restarts at zero at each window. Failures are counted only in INIT, ACTIVE and IDLE_ENTRY. The count and the window are held at zero from the start of a retrain, and the first window after it starts when the end leaves RETRAIN.
+- No trusted header has arrived for HEALTH_TIMEOUT cycles, when it is not zero. The timer runs only in INIT, ACTIVE and IDLE_ENTRY, and in IDLE_ENTRY only until the far end's lanes go quiet. It restarts from zero whenever it stops.
+- A training word arrives on an active receive lane where a flit word is expected, that is after the far end's first flit (section 5.5).
 - phy_rx_lane_up falls on an active receive lane in INIT or ACTIVE.
 - A trusted RETRAIN message arrives.
 - Software writes RETRAIN_REQ.
@@ -721,6 +725,8 @@ An end in INIT, ACTIVE or IDLE_ENTRY starts a retrain on any of the following:
 An end that starts a retrain on its own triggers stamps RETRAIN into one wire flit, and sends training words from the flit boundary after that flit. An end that saw the far end's training words or RETRAIN starts training at the next flit boundary without sending RETRAIN. Either end raises phy_wake_req for the duration, so that a far end that is asleep wakes and joins the training. An end that enters RETRAIN counts it in RETRAINS and raises the RETRAIN interrupt.
 
 During the training sequence LIVE is 1. A far end whose words show LIVE = 0 has lost its state, and the end then takes its link down (section 10.3). When the sequence completes, every sequence number, stored flit, tracked hole and credit count is kept. Each transmitter starts a go-back walk at U, the first CLASSES headers carry every class's CREDIT, and the state returns to ACTIVE, or to INIT if the retrain began there. An idle agreement is dropped by a retrain and held data is then sent. A training timeout during a retrain is a link-down.
+
+A retrain that completes starts another only on a trigger that arises after it has completed. A RETRAIN message or RETRAIN_REQ write that arrives during the retrain is part of it and is dropped, and so is a RETRAIN request of the end's own that is not yet stamped when its training starts. The far end's RETRAIN message is followed on the wire by its training words, so it either starts the retrain that it asks for or arrives during it, and never after that retrain completes.
 
 10.3 Link-down
 --------------

@@ -41,6 +41,7 @@ module jj_power_mgr
     // Lanes
           jj_lane_ctl_if.pm             lane,
     input logic             [LANES-1:0] rx_ts_lanes,
+    input logic                         rx_ts_framed,
     input logic                         rx_flit,
     input logic                         flit_sent,
     input logic                         wire_flit,
@@ -152,6 +153,7 @@ module jj_power_mgr
   depth_code_e                       peer_depth_q;
   logic                              peer_live;
   logic                              peer_ts;
+  logic                              peer_framed;
   logic                              peer_flits;
   logic        [     PHASE_BITS-1:0] phase;
   logic                              lane_flits;
@@ -610,9 +612,15 @@ module jj_power_mgr
   // Training progress
   // ==========================================================================
 
+  // The far end's first flit is the first one framed after a training word
+  // of this training. Its flits sent before that training are still in the
+  // receive pipeline when the training words reach the decode ahead of it,
+  // and counting one of them would turn the rest of the far training into a
+  // retrain trigger.
   always_ff @(posedge clk) begin
     if (rst || start_training) begin
       peer_ts     <= 1'b0;
+      peer_framed <= 1'b0;
       peer_flits  <= 1'b0;
       sequences   <= '0;
       train_timer <= '0;
@@ -620,7 +628,10 @@ module jj_power_mgr
       if (training && lane.rx_ts_valid) begin
         peer_ts <= 1'b1;
       end
-      if (state != STATE_DISABLED && peer_ts && rx_flit) begin
+      if (peer_ts && rx_ts_framed) begin
+        peer_framed <= 1'b1;
+      end
+      if (state != STATE_DISABLED && peer_framed && rx_flit) begin
         peer_flits <= 1'b1;
       end
       if (!training || !train_ready) begin

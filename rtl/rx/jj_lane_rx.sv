@@ -19,6 +19,7 @@ module jj_lane_rx
     jj_peer_if.dst    peer,
 
     output logic [LANES-1:0] ts_lanes,
+    output logic             ts_framed,
     output logic [LANES-1:0] lane_fault,
     output logic             flit_drop
 );
@@ -203,6 +204,9 @@ module jj_lane_rx
   // first word after training is word 0 of a flit. Framing stops while lane 0
   // is not ready. A flit with a training word, or with a word from another
   // lane that is not ready, is dropped. The switch flit takes rx_width_next.
+  // ts_framed marks a training word at this stage, in step with rx.valid, so
+  // that the power manager can tell flits sent before a training from those
+  // sent after it.
 
   logic               framed;
   index_t             index;
@@ -233,9 +237,11 @@ module jj_lane_rx
       broken     <= 1'b0;
       flit_valid <= 1'b0;
       flit_drop  <= 1'b0;
+      ts_framed  <= 1'b0;
     end else begin
       flit_valid <= 1'b0;
       flit_drop  <= 1'b0;
+      ts_framed  <= desk_valid && desk_ready[0] && desk_ts[0];
       if (desk_valid) begin
         if (!desk_ready[0]) begin
           framed <= 1'b0;

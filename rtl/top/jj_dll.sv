@@ -338,6 +338,7 @@ module jj_dll
 
   logic [    LANES-1:0] rx_lane_up;
   logic [    LANES-1:0] rx_ts_lanes;
+  logic                 rx_ts_framed;
   logic [    LANES-1:0] rx_lane_fault;
   logic                 rx_flit_drop;
   logic [          1:0] rx_fec_stage_en;
@@ -368,6 +369,7 @@ module jj_dll
       .ctl           (lane_ctl.rx),
       .peer          (peer.dst),
       .ts_lanes      (rx_ts_lanes),
+      .ts_framed     (rx_ts_framed),
       .lane_fault    (rx_lane_fault),
       .flit_drop     (rx_flit_drop)
   );
@@ -472,6 +474,7 @@ module jj_dll
       .phy_wake_det       (phy_wake_det),
       .lane               (lane_ctl.pm),
       .rx_ts_lanes        (rx_ts_lanes),
+      .rx_ts_framed       (rx_ts_framed),
       .rx_flit            (rx_flit.valid),
       .flit_sent          (flit_sent),
       .wire_flit          (flit_sent || null_sent),

@@ -57,6 +57,7 @@ module jj_lane_rx_tb
     output logic                       rx_ts_live,
 
     output logic [LANES-1:0] ts_lanes,
+    output logic             ts_framed,
     output logic [LANES-1:0] lane_fault,
     output logic             flit_drop
 );
@@ -133,6 +134,7 @@ module jj_lane_rx_tb
       .ctl           (ctl),
       .peer          (peer),
       .ts_lanes      (ts_lanes),
+      .ts_framed     (ts_framed),
       .lane_fault    (lane_fault),
       .flit_drop     (flit_drop)
   );

@@ -178,6 +178,7 @@ class PowerBench:
         dut.rx_ts_depth.value = 0
         dut.rx_ts_live.value = 0
         dut.rx_ts_lanes.value = 0
+        dut.rx_ts_framed.value = 0
         dut.rx_flit.value = 0
         dut.peer_valid.value = 0
         dut.peer_hdr.value = 0
@@ -238,6 +239,7 @@ class PowerBench:
         dut.rx_aligned.value = aligned & ((1 << self.lanes) - 1)
         dut.rx_ts_valid.value = int(bool(ts))
         dut.rx_ts_lanes.value = (peer_mask & rx_enabled) if ts else 0
+        dut.rx_ts_framed.value = int(bool(ts)) if aligned & 1 else 0
         dut.rx_ts_width.value = peer.width
         dut.rx_ts_depth.value = peer.depth
         dut.rx_ts_live.value = peer.live
@@ -597,7 +599,8 @@ async def retrain_needs_far_training(dut):
     await bench.run(50)
 
     # The second one hears nothing but keeps its lanes aligned
-    silent = {"rx_aligned": lane_mask(2), "rx_ts_valid": 0, "rx_ts_lanes": 0, "rx_flit": 0, "peer_valid": 0}
+    silent = {"rx_aligned": lane_mask(2), "rx_ts_valid": 0, "rx_ts_lanes": 0, "rx_ts_framed": 0, "rx_flit": 0,
+              "peer_valid": 0}
     dut.retrain_req.value = 1
     bench.force = {"retrain_req": 1, **silent}
     await bench.step()
