@@ -1241,7 +1241,16 @@ ERROR_RATES = [
 async def long_random(dut):
     """Random and burst errors at several rates, lane skew and lost lanes,
     with the four link invariants checked throughout."""
-    packets = option("JJ_PACKETS", 300)
+    await random_errors(dut, option("JJ_PACKETS", 600))
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def short_random(dut):
+    """The long random run with half its packets, about 20,000 cycles."""
+    await random_errors(dut, option("JJ_PACKETS", 300))
+
+
+async def random_errors(dut, packets):
     env = LinkEnv(dut)
     for name in "ab":
         env.directions[name].set_skew(random_skews(env.rng, env.lanes))
@@ -1295,21 +1304,50 @@ async def long_random(dut):
     env.set_rx_ready("a", 1.0)
     env.set_rx_ready("b", 1.0)
     env.exact_beats = False
+    lanes_lost = 0
     for name in "ab":
         env.offer("a", packets // 3)
         env.offer("b", packets // 3)
         await env.cycles(400)
         env.directions[name].lane_down(env.rng.randrange(env.lanes), env.rng.randint(50, 400))
+        lanes_lost += 1
         await env.drain(limit=400000, quiet=30000)
         await env.settle()
     await env.check_credits_quiescent()
     await check_acknowledged(env)
+
+    # Flits of a lost lane are dropped before the FEC decoder and counted
+    # nowhere, which the channel model cannot tell, so only what left each
+    # end is compared after the lost lanes
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        tx = env.checkers[name].tx
+        for counter, value in (("FLITS_TX", tx.flits_tx), ("REPLAYED", tx.replayed), ("RETRY_REQ", tx.retry_req)):
+            assert counters[counter] == value, (f"end {name}: {counter} reads {counters[counter]}, channel model "
+                                                f"expects {value}, flits before each training "
+                                                f"{before_training[name]}")
     for name in "ab":
         counters = await env.ends[name].counters()
         assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down in the long run, {counters}"
         assert env.boards[name].lost == 0, f"{env.boards[name].name}: {env.boards[name].lost} packets lost"
     far = await env.ends["b"].counters()
     assert far["RETRAINS"] >= 1, f"end b: no retrain after a lost lane, {far}"
+
+    # Each CRC-failure burst takes CRC_THRESHOLD failures counted after the
+    # last retrain, so the failures on the wire bound the bursts. No far end
+    # goes silent and software requests no retrain here.
+    bursts = 0
+    for name in "ab":
+        threshold = await env.ends[env.far(name)].read("CRC_THRESHOLD")
+        bursts += env.checkers[name].rx.crc_fail // threshold if threshold else 0
+    causes = bursts + lanes_lost
+    for name in "ab":
+        retrains = (await env.ends[name].counters())["RETRAINS"]
+        assert retrains <= causes, (f"end {name}: {retrains} retrains for {causes} injected causes ({bursts} "
+                                    f"CRC-failure bursts, {lanes_lost} lost lanes), flits before each training "
+                                    f"{before_training[name]}")
+    dut._log.info("retrains a %d, b %d for %d causes", (await env.ends["a"].counters())["RETRAINS"],
+                  (await env.ends["b"].counters())["RETRAINS"], causes)
     env.finish()
 
 

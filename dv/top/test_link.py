@@ -157,11 +157,12 @@ def test_lane_down():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(reason="After the third error rate, FLITS_TX and REPLAYED of end a read one below the data "
-                          "flits and replays on its lanes, in a stretch of retrains without a RETRAIN message",
-                   strict=False)
 def test_long_random():
     run("long_random")
+
+
+def test_short_random():
+    run("short_random")
 
 
 @pytest.mark.long
