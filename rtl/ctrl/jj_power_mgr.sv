@@ -157,6 +157,7 @@ module jj_power_mgr
   logic                              peer_flits;
   logic        [     PHASE_BITS-1:0] phase;
   logic                              lane_flits;
+  logic                              lane_training;
   logic        [     COUNT_BITS-1:0] sequences;
   logic        [     TIMER_BITS-1:0] train_timer;
   logic        [     TIMER_BITS-1:0] health_timer;
@@ -180,9 +181,10 @@ module jj_power_mgr
   // ==========================================================================
   // Wire-word phase and lane flit mirror
   // ==========================================================================
-  // Lane transmit starts and stops flits where the wire-word count is a
-  // multiple of TS_SEQ_WORDS. Its count runs from the same reset on the same
-  // strobe, so a local copy of the low bits tells when flits really stop.
+  // Lane transmit starts and stops flits and training where the wire-word
+  // count is a multiple of TS_SEQ_WORDS. Its count runs from the same reset on
+  // the same strobe, so a local copy of the low bits tells when flits really
+  // stop and which sequences really carry training words.
 
   logic                              sequence_end;
   logic                              flits_request;
@@ -193,12 +195,14 @@ module jj_power_mgr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      phase      <= '0;
-      lane_flits <= 1'b0;
+      phase         <= '0;
+      lane_flits    <= 1'b0;
+      lane_training <= 1'b0;
     end else if (phy_tx_strobe) begin
       phase <= phase + 1'b1;
       if (phase == '0) begin
-        lane_flits <= flits_request;
+        lane_flits    <= flits_request;
+        lane_training <= training;
       end
     end
   end
@@ -634,9 +638,11 @@ module jj_power_mgr
       if (state != STATE_DISABLED && peer_framed && rx_flit) begin
         peer_flits <= 1'b1;
       end
+      // An end that joins a retrain can see the far training before its own
+      // first training word, so only sequences sent as training count
       if (!training || !train_ready) begin
         sequences <= '0;
-      end else if (sequence_end && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
+      end else if (sequence_end && lane_training && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
         sequences <= sequences + 1'b1;
       end
       if (!training) begin
