@@ -210,6 +210,12 @@ class LinkEnv:
     # ------------------------------------------------------------------------
 
     async def start(self, reset_cycles=20):
+        # A reset input whose random initial value is already low gives the
+        # synchronizers no falling edge, so each reset is first driven high
+        for end in self.ends.values():
+            end.sig["core_rst_n"].value = 1
+            end.sig["apb_rst_n"].value = 1
+        await Timer(1, unit="ns")
         for end in self.ends.values():
             end.sig["core_rst_n"].value = 0
             end.sig["apb_rst_n"].value = 0
