@@ -138,9 +138,18 @@ def idle_rows(results):
     if not idle.exists():
         return []
     value = json.loads(idle.read_text())
-    return [("Cycles in SLEEP at light load, IDLE_EN set", f"{100 * value['sleep_share']:.1f}%"),
+    rows = [("Cycles in SLEEP at light load, IDLE_EN set", f"{100 * value['sleep_share']:.1f}%"),
             ("Wake time, beat offered in SLEEP to its flit on the wire",
              f"{value['wake_mean']} mean, {value['wake_max']} max cycles")]
+    parts = [("enable", "beat offered to own lanes enabled"),
+             ("lock", f"own lanes enabled to far lanes up (far wake and PHY lock of {value['lock_cycles']} cycles)"),
+             ("align", "far lanes up to the last training word sent (realignment)"),
+             ("flit", "last training word to the beat's flit on the wire")]
+    for part, text in parts:
+        rows.append((f"Wake time, {text}",
+                     f"{value[f'wake_{part}_mean']} mean, {value[f'wake_{part}_max']} max cycles"))
+    rows.append(("Wake, last training words of the two ends apart", f"{value['ends_apart_max']} max cycles"))
+    return rows
 
 
 if __name__ == "__main__":

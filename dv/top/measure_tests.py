@@ -200,30 +200,66 @@ async def measure_idle(dut):
     end = env.ends["a"]
     asleep = {"cycles": 0, "total": 0}
 
+    # Steps of a wake at end a: its lanes enabled, the far lanes locked at
+    # its receiver, and the last training word on the wire of each end
+    taps = {name: env.directions[name].tap for name in "ab"}
+    steps = {}
+
     def watch(cycle):
         asleep["total"] += 1
-        if not int(end.sig["phy_tx_lane_en"].value) and not int(end.sig["phy_rx_lane_en"].value):
+        tx_lanes = int(end.sig["phy_tx_lane_en"].value)
+        rx_lanes = int(end.sig["phy_rx_lane_en"].value)
+        if not tx_lanes and not rx_lanes:
             asleep["cycles"] += 1
+        if "offered" not in steps:
+            return
+        if "enabled" not in steps and tx_lanes:
+            steps["enabled"] = cycle
+        if "enabled" in steps and "locked" not in steps and rx_lanes and \
+                int(end.sig["phy_rx_lane_up"].value) & rx_lanes == rx_lanes:
+            steps["locked"] = cycle
+        for name, tap in taps.items():
+            if "enabled" in steps and f"trained {name}" not in steps:
+                if tap.in_training:
+                    steps[f"training {name}"] = True
+                elif steps.get(f"training {name}"):
+                    steps[f"trained {name}"] = cycle
     env.sample(watch)
     wakes = []
+    parts = {"enable": [], "lock": [], "align": [], "flit": []}
+    apart = []
     stop = env.cycle + window
     while env.cycle < stop:
         await env.cycles(env.rng.randint(1000, 8000))
         sleeping = not int(end.sig["phy_tx_lane_en"].value) and not int(end.sig["phy_rx_lane_en"].value)
         start = len(end.accept_log)
         offered = env.cycle
+        steps.clear()
+        if sleeping:
+            steps["offered"] = offered
         env.offer("a", 1, length=8)
         await env.drain(limit=40000)
         first = env.slot_wire_cycle.get(end.accept_log[start][1]) if len(end.accept_log) > start else None
         assert first is not None, "the packet never reached the wire"
         if sleeping:
             wakes.append(first - offered)
+            assert "trained a" in steps and "trained b" in steps, f"wake at cycle {offered}: steps {steps}"
+            parts["enable"].append(steps["enabled"] - offered)
+            parts["lock"].append(steps["locked"] - steps["enabled"])
+            parts["align"].append(steps["trained a"] - steps["locked"])
+            parts["flit"].append(first - steps["trained a"])
+            apart.append(abs(steps["trained a"] - steps["trained b"]))
+        steps.clear()
         if env.rng.random() < 0.5:
             env.offer("b", 1, length=8)
     share = asleep["cycles"] / max(1, asleep["total"])
     result = {"cycles": asleep["total"], "sleep_share": round(share, 4), "wakes": len(wakes),
               "wake_max": max(wakes) if wakes else None,
-              "wake_mean": round(sum(wakes) / len(wakes), 1) if wakes else None}
+              "wake_mean": round(sum(wakes) / len(wakes), 1) if wakes else None,
+              "lock_cycles": env.directions["b"].lock_cycles, "ends_apart_max": max(apart) if apart else None}
+    for part, values in parts.items():
+        result[f"wake_{part}_mean"] = round(sum(values) / len(values), 1) if values else None
+        result[f"wake_{part}_max"] = max(values) if values else None
     results_path("idle").write_text(json.dumps(result))
     dut._log.info("idle %s", result)
     await env.drain(limit=60000)
