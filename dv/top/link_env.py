@@ -211,11 +211,13 @@ class LinkEnv:
 
     async def start(self, reset_cycles=20):
         # A reset input whose random initial value is already low gives the
-        # synchronizers no falling edge, so each reset is first driven high
-        for end in self.ends.values():
-            end.sig["core_rst_n"].value = 1
-            end.sig["apb_rst_n"].value = 1
-        await Timer(1, unit="ns")
+        # synchronizers no falling edge, so each reset is pulsed high once
+        # more before the clocks start
+        for level in (0, 1, 0):
+            for end in self.ends.values():
+                end.sig["core_rst_n"].value = level
+                end.sig["apb_rst_n"].value = level
+            await Timer(200, unit="ps")
         for end in self.ends.values():
             end.sig["core_rst_n"].value = 0
             end.sig["apb_rst_n"].value = 0
