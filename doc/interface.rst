@@ -471,14 +471,14 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. The training of an end is complete when its receiver has aligned and deskewed lanes 0 to Wp-1, the far end's LIVE equals its own, and it has sent at least N further training sequences since both became true. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
+2. The training of an end is complete when its receiver has aligned and deskewed lanes 0 to Wp-1, the far end's LIVE equals its own, and it has sent at least 64 further training sequences since both became true. The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
-An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. The 64 sequences (512 word slots) of TRAIN and RETRAIN give the far receiver ample time to align. A wake needs fewer, because every lane was trained before SLEEP and only realigns. Each end enables its receive lanes when it starts its wake training, so the end that starts later finds the far training words already arriving and aligns first. The 8 sequences (64 word slots) of WAKE must cover the difference between the alignment times of the two ends, which is about the one-way delay of the channel plus any difference in PHY lock time between the two directions. If the far receiver has still not aligned, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
+An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time, and the 64 sequences (512 word slots) give the far receiver ample time to align. If the far receiver has still not aligned, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
 A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit.
 
-The two ends complete their training at different times, because each counts its N sequences from its own alignment. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
+The two ends complete their training at different times, because each counts its 64 sequences from its own alignment. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
 
 6 Link states
 =============
@@ -702,7 +702,7 @@ An end in SLEEP wakes the link on any of the following:
 - phy_wake_det is high.
 - RETRAIN_REQ is written.
 
-A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The wake training is the short realignment of section 5.5, complete 8 sequences after the receiver has aligned and deskewed the far end's lanes, while a training from fresh state and a retrain keep 64. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
+A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
 
 10 Retrain and link-down
 ========================

@@ -96,7 +96,6 @@ module jj_power_mgr
 
   localparam int unsigned PHASE_BITS = $clog2(TS_SEQ_WORDS);
   localparam int unsigned TRAIN_SEQUENCES = 64;
-  localparam int unsigned WAKE_SEQUENCES = 8;
   localparam int unsigned COUNT_BITS = $clog2(TRAIN_SEQUENCES + 1);
   localparam int unsigned LANES_CODE = $clog2(LANES);
 
@@ -229,13 +228,7 @@ module jj_power_mgr
   // A LIVE training word of fresh state while this end holds live state
   assign peer_fresh = training && own_live && lane.rx_ts_valid && !lane.rx_ts_live && !peer_flits;
 
-  // A wake realigns lanes that were trained before SLEEP, so it completes
-  // after fewer sequences than a training from fresh state or a retrain
-  logic [COUNT_BITS-1:0] last_sequence;
-
-  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES - 1) :
-      COUNT_BITS'(TRAIN_SEQUENCES - 1);
-  assign final_sequence = training && train_ready && sequences >= last_sequence;
+  assign final_sequence = training && train_ready && sequences >= COUNT_BITS'(TRAIN_SEQUENCES - 1);
 
   // ==========================================================================
   // Triggers

@@ -34,7 +34,6 @@ CTL_INIT_DONE, CTL_WIDTH_REQ, CTL_WIDTH_GRANT, CTL_WIDTH_SWITCH = 1, 2, 3, 4
 CTL_IDLE_REQ, CTL_IDLE_ACK, CTL_IDLE_NAK, CTL_RETRAIN = 5, 6, 7, 8
 
 TRAIN_SEQUENCES = 64
-WAKE_SEQUENCES = 8
 SEQUENCE_WORDS = 8
 ALIGN_CYCLES = 150
 DATAPATH_DRAIN = 8
@@ -71,7 +70,6 @@ class Peer:
     def reset(self, live=0):
         self.state = "train"
         self.live = live
-        self.needed = TRAIN_SEQUENCES
         self.train_cycles = 0
         self.heard_dut = 0
         self.sequences = 0
@@ -104,9 +102,8 @@ class Peer:
                 self.word += 1
                 if self.word % SEQUENCE_WORDS == 0:
                     self.sequences += 1
-            if self.sequences >= self.needed and self.word % SEQUENCE_WORDS == 0:
+            if self.sequences >= TRAIN_SEQUENCES and self.word % SEQUENCE_WORDS == 0:
                 self.state = "init" if self.state == "train" else "active"
-                self.needed = TRAIN_SEQUENCES
                 self.dut_ts_cycles = 0
         else:
             self.sequences = 0
@@ -116,7 +113,6 @@ class Peer:
         if self.state in ("init", "active"):
             self.state = "retrain"
             self.live = 1
-            self.needed = TRAIN_SEQUENCES
             self.sequences = 0
             self.train_cycles = 0
 
@@ -887,7 +883,6 @@ def far_wakes(bench):
     peer.silent = False
     peer.state = "retrain"
     peer.live = 1
-    peer.needed = WAKE_SEQUENCES
     peer.sequences = 0
     peer.train_cycles = 0
     peer.dut_ts_cycles = 0
