@@ -242,6 +242,11 @@ async def measure_idle(dut):
         first = env.slot_wire_cycle.get(end.accept_log[start][1]) if len(end.accept_log) > start else None
         assert first is not None, "the packet never reached the wire"
         if sleeping:
+            # The far end can still be training when the beat is delivered
+            for _ in range(4000):
+                if "trained b" in steps:
+                    break
+                await env.cycles(1)
             wakes.append(first - offered)
             assert "trained a" in steps and "trained b" in steps, f"wake at cycle {offered}: steps {steps}"
             parts["enable"].append(steps["enabled"] - offered)
