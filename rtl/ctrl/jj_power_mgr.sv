@@ -41,6 +41,7 @@ module jj_power_mgr
     // Lanes
           jj_lane_ctl_if.pm             lane,
     input logic             [LANES-1:0] rx_ts_lanes,
+    input logic                         rx_ts_framed,
     input logic                         rx_flit,
     input logic                         flit_sent,
     input logic                         wire_flit,
@@ -152,9 +153,11 @@ module jj_power_mgr
   depth_code_e                       peer_depth_q;
   logic                              peer_live;
   logic                              peer_ts;
+  logic                              peer_framed;
   logic                              peer_flits;
   logic        [     PHASE_BITS-1:0] phase;
   logic                              lane_flits;
+  logic                              lane_training;
   logic        [     COUNT_BITS-1:0] sequences;
   logic        [     TIMER_BITS-1:0] train_timer;
   logic        [     TIMER_BITS-1:0] health_timer;
@@ -178,9 +181,10 @@ module jj_power_mgr
   // ==========================================================================
   // Wire-word phase and lane flit mirror
   // ==========================================================================
-  // Lane transmit starts and stops flits where the wire-word count is a
-  // multiple of TS_SEQ_WORDS. Its count runs from the same reset on the same
-  // strobe, so a local copy of the low bits tells when flits really stop.
+  // Lane transmit starts and stops flits and training where the wire-word
+  // count is a multiple of TS_SEQ_WORDS. Its count runs from the same reset on
+  // the same strobe, so a local copy of the low bits tells when flits really
+  // stop and which sequences really carry training words.
 
   logic                              sequence_end;
   logic                              flits_request;
@@ -191,12 +195,14 @@ module jj_power_mgr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      phase      <= '0;
-      lane_flits <= 1'b0;
+      phase         <= '0;
+      lane_flits    <= 1'b0;
+      lane_training <= 1'b0;
     end else if (phy_tx_strobe) begin
       phase <= phase + 1'b1;
       if (phase == '0) begin
-        lane_flits <= flits_request;
+        lane_flits    <= flits_request;
+        lane_training <= training;
       end
     end
   end
@@ -610,9 +616,15 @@ module jj_power_mgr
   // Training progress
   // ==========================================================================
 
+  // The far end's first flit is the first one framed after a training word
+  // of this training. Its flits sent before that training are still in the
+  // receive pipeline when the training words reach the decode ahead of it,
+  // and counting one of them would turn the rest of the far training into a
+  // retrain trigger.
   always_ff @(posedge clk) begin
     if (rst || start_training) begin
       peer_ts     <= 1'b0;
+      peer_framed <= 1'b0;
       peer_flits  <= 1'b0;
       sequences   <= '0;
       train_timer <= '0;
@@ -620,12 +632,17 @@ module jj_power_mgr
       if (training && lane.rx_ts_valid) begin
         peer_ts <= 1'b1;
       end
-      if (state != STATE_DISABLED && peer_ts && rx_flit) begin
+      if (peer_ts && rx_ts_framed) begin
+        peer_framed <= 1'b1;
+      end
+      if (state != STATE_DISABLED && peer_framed && rx_flit) begin
         peer_flits <= 1'b1;
       end
+      // An end that joins a retrain can see the far training before its own
+      // first training word, so only sequences sent as training count
       if (!training || !train_ready) begin
         sequences <= '0;
-      end else if (sequence_end && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
+      end else if (sequence_end && lane_training && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
         sequences <= sequences + 1'b1;
       end
       if (!training) begin
