@@ -393,6 +393,7 @@ module jj_power_mgr
   logic width_rx_keep;
   logic train_fresh;
   logic width_tx_busy;
+  logic width_tx_starting;
   logic width_rx_busy;
   width_e rx_width_next;
   logic start_training;
@@ -442,6 +443,7 @@ module jj_power_mgr
       .grant_arg          (width_grant_arg),
       .grant_done         (done[SOURCE_WIDTH_GRANT]),
       .tx_busy            (width_tx_busy),
+      .tx_starting        (width_tx_starting),
       .rx_busy            (width_rx_busy),
       .tx_switch_seq_q    (tx_switch_seq),
       .rx_switch_seq_q    (rx_switch_seq),
@@ -453,7 +455,7 @@ module jj_power_mgr
 
   // Leaving lanes of a placed narrowing are no longer watched for lane loss
   assign watched_lanes = lane.rx_switch_placed ? peer_mask & width_mask(rx_width_next) : peer_mask;
-  assign width_busy = width_tx_busy;
+  assign width_busy = width_tx_busy || width_tx_starting;
 
   // ==========================================================================
   // Low-power idle
@@ -485,7 +487,7 @@ module jj_power_mgr
       .packer_busy   (packer_busy),
       .tx_wake       (tx_wake),
       .return_pending(return_pending),
-      .width_busy    (width_tx_busy || width_rx_busy),
+      .width_busy    (width_busy || width_rx_busy),
       .retrain_req   (retrain_req),
       .phy_wake_det  (phy_wake_det),
       .wire_flit     (wire_flit),

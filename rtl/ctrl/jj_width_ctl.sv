@@ -61,6 +61,7 @@ module jj_width_ctl
 
     // Status and events
     output logic tx_busy,
+    output logic tx_starting,
     output logic rx_busy,
     output seq_t tx_switch_seq_q,
     output seq_t rx_switch_seq_q,
@@ -191,6 +192,7 @@ module jj_width_ctl
   logic                          failed;
   width_e                        failed_width;
   logic                          start;
+  logic                          start_q;
 
   assign peer_arg = msg_ctl_arg(peer_msg);
   assign peer_control = peer_valid && msg_is_control(peer_msg);
@@ -205,6 +207,19 @@ module jj_width_ctl
   // An abandoned width is not requested again until the target moves or the
   // link leaves ACTIVE, so that a dead lane does not repeat WIDTH_FAIL forever
   assign start = start_ok && target != tx_width && !(failed && target == failed_width);
+
+  // A change starts in the cycle after it becomes due. An idle decision in
+  // the cycle where it becomes due then refuses it through start_ok, without
+  // a path from the idle answer check into the transmit state.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start;
+    end
+  end
+
+  assign tx_starting = start && start_q;
 
   always_ff @(posedge clk) begin
     if (rst || train_fresh || !tx_keep || (failed && target != failed_width)) begin
@@ -236,7 +251,7 @@ module jj_width_ctl
       end else begin
         case (tx_state)
           TX_IDLE: begin
-            if (start) begin
+            if (tx_starting) begin
               tx_new <= target;
               lead   <= '0;
               if (target > tx_width) begin
