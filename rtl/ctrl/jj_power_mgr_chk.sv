@@ -25,6 +25,7 @@ module jj_power_mgr_chk
     input logic                      tx_flits,
     input logic                      flit_sent,
     input logic                      hold_new,
+    input logic                      width_busy,
     input logic                      datapath_sleep
 );
 
@@ -85,6 +86,10 @@ module jj_power_mgr_chk
   assert property (disable iff (rst || !armed_q) req_valid && req_ready &&
       (req_type == CTL_IDLE_REQ || req_type == CTL_IDLE_ACK) |-> hold_new);
 
+  // A width change due in the cycle of the idle decision is refused
+  idle_without_width_change :
+  assert property (disable iff (rst || !armed_q) hold_new |-> !width_busy);
+
   datapath_sleep_in_sleep :
   assert property (disable iff (rst || !armed_q) datapath_sleep == (state == STATE_SLEEP));
 
@@ -126,5 +131,6 @@ bind jj_power_mgr jj_power_mgr_chk #(
     .tx_flits      (lane.tx_flits),
     .flit_sent     (flit_sent),
     .hold_new      (hold_new),
+    .width_busy    (width_busy),
     .datapath_sleep(datapath_sleep)
 );
