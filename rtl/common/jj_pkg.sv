@@ -175,6 +175,27 @@ package jj_pkg;
     WIDTH_X16 = 3'd4
   } width_e;
 
+  // Requested code held to x2 and the widest width of the build
+  function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code,
+                                         input int unsigned lanes);
+    if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
+      return WIDTH_X2;
+    end else if (code > WIDTH_CODE_BITS'($clog2(lanes))) begin
+      return width_e'($clog2(lanes));
+    end
+    return width_e'(code);
+  endfunction
+
+  // Lanes of a width, limited to the lanes of the build
+  function automatic logic [MAX_LANES-1:0] width_mask(input width_e width,
+                                                      input int unsigned lanes);
+    logic [MAX_LANES-1:0] mask;
+    for (int index = 0; index < MAX_LANES; index++) begin
+      mask[index] = index < lanes && index < (1 << width);
+    end
+    return mask;
+  endfunction
+
   // ==========================================================================
   // Packet descriptor
   // ==========================================================================

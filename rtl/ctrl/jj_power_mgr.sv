@@ -110,25 +110,8 @@ module jj_power_mgr
   } state_e;
 
   // ==========================================================================
-  // Width helpers
+  // Own depth code
   // ==========================================================================
-
-  function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code);
-    if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
-      return WIDTH_X2;
-    end else if (code > WIDTH_CODE_BITS'(LANES_CODE)) begin
-      return width_e'(LANES_CODE);
-    end
-    return width_e'(code);
-  endfunction
-
-  function automatic logic [LANES-1:0] width_mask(input width_e width);
-    logic [LANES-1:0] mask;
-    for (int index = 0; index < LANES; index++) begin
-      mask[index] = index < (1 << width);
-    end
-    return mask;
-  endfunction
 
   function automatic depth_code_e own_depth();
     if (DEPTH >= 256) begin
@@ -215,7 +198,7 @@ module jj_power_mgr
   assign own_live = state != STATE_TRAIN;
   assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
       peer_width <= WIDTH_CODE_BITS'(LANES_CODE);
-  assign peer_mask = width_mask(width_clamp(peer_width));
+  assign peer_mask = LANES'(width_mask(width_clamp(peer_width, LANES), LANES));
   assign train_ready   = peer_ts && peer_width_ok && peer_live == own_live &&
       (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
 
@@ -388,6 +371,7 @@ module jj_power_mgr
 
   logic [LANES-1:0] tx_returning;
   logic [LANES-1:0] rx_returning;
+  logic [LANES-1:0] next_mask;
   logic width_start_ok;
   logic width_tx_keep;
   logic width_rx_keep;
@@ -428,7 +412,7 @@ module jj_power_mgr
       .tx_switch          (lane.tx_switch),
       .tx_switch_seq      (lane.tx_switch_seq),
       .tx_returning       (tx_returning),
-      .rx_width           (width_clamp(peer_width)),
+      .rx_width           (width_clamp(peer_width, LANES)),
       .rx_width_next      (rx_width_next),
       .rx_switch_arm      (lane.rx_switch_arm),
       .rx_switch          (lane.rx_switch),
@@ -454,7 +438,8 @@ module jj_power_mgr
   assign lane.rx_width_next = rx_width_next;
 
   // Leaving lanes of a placed narrowing are no longer watched for lane loss
-  assign watched_lanes = lane.rx_switch_placed ? peer_mask & width_mask(rx_width_next) : peer_mask;
+  assign next_mask = LANES'(width_mask(rx_width_next, LANES));
+  assign watched_lanes = lane.rx_switch_placed ? peer_mask & next_mask : peer_mask;
   assign width_busy = width_tx_busy || width_tx_starting;
 
   // ==========================================================================
@@ -690,14 +675,14 @@ module jj_power_mgr
   logic [LANES-1:0] rx_lanes_next;
   logic             lanes_off;
 
-  assign tx_mask = width_mask(tx_width);
+  assign tx_mask = LANES'(width_mask(tx_width, LANES));
 
   assign lane.tx_width = tx_width;
   assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
   assign lane.tx_live = own_live;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;
-  assign lane.rx_width = width_clamp(peer_width);
+  assign lane.rx_width = width_clamp(peer_width, LANES);
 
   assign lanes_off = state == STATE_DISABLED || state == STATE_SLEEP ||
       (state == STATE_WAKE && !training);

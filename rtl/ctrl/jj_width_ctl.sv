@@ -94,23 +94,6 @@ module jj_width_ctl
   // Width helpers
   // ==========================================================================
 
-  function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code);
-    if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
-      return WIDTH_X2;
-    end else if (code > WIDTH_CODE_BITS'(LANES_CODE)) begin
-      return width_e'(LANES_CODE);
-    end
-    return width_e'(code);
-  endfunction
-
-  function automatic logic [LANES-1:0] width_mask(input width_e width);
-    logic [LANES-1:0] mask;
-    for (int index = 0; index < LANES; index++) begin
-      mask[index] = index < (1 << width);
-    end
-    return mask;
-  endfunction
-
   function automatic logic width_in_range(input logic [CTL_ARG_BITS-1:0] code);
     return code >= CTL_ARG_BITS'(WIDTH_X2) && code <= CTL_ARG_BITS'(LANES_CODE);
   endfunction
@@ -171,7 +154,7 @@ module jj_width_ctl
     end
   end
 
-  assign target = auto_width ? auto_target : width_clamp(sw_width);
+  assign target = auto_width ? auto_target : width_clamp(sw_width, LANES);
 
   // ==========================================================================
   // Transmitter
@@ -240,7 +223,7 @@ module jj_width_ctl
       lead         <= '0;
     end else begin
       if (train_fresh) begin
-        tx_width <= width_clamp(sw_width);
+        tx_width <= width_clamp(sw_width, LANES);
       end else if (tx_switch) begin
         tx_width <= tx_new;
       end
@@ -256,7 +239,7 @@ module jj_width_ctl
               lead   <= '0;
               if (target > tx_width) begin
                 tx_state     <= TX_TRAIN;
-                tx_returning <= width_mask(target) & ~width_mask(tx_width);
+                tx_returning <= LANES'(width_mask(target, LANES) & ~width_mask(tx_width, LANES));
               end else begin
                 tx_state <= TX_REQ;
               end
@@ -324,7 +307,7 @@ module jj_width_ctl
   logic                       rx_drop;
   logic                       request_new;
 
-  assign align_done  = (width_mask(rx_new) & ~rx_aligned) == '0;
+  assign align_done  = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
   assign align_late  = train_timeout != '0 && align_timer >= train_timeout;
   assign rx_drop     = !rx_keep;
   assign request_new = request_rx && !(rx_state == RX_ARM && peer_arg == CTL_ARG_BITS'(rx_new));
@@ -350,8 +333,12 @@ module jj_width_ctl
         rx_new      <= width_e'(peer_arg);
         align_timer <= '0;
         if (peer_arg > CTL_ARG_BITS'(rx_width)) begin
-          rx_state     <= RX_ALIGN;
-          rx_returning <= width_mask(width_e'(peer_arg)) & ~width_mask(rx_width);
+          rx_state <= RX_ALIGN;
+          rx_returning <= LANES'(width_mask(
+              width_e'(peer_arg), LANES
+          ) & ~width_mask(
+              rx_width, LANES
+          ));
         end else begin
           rx_state     <= peer_arg == CTL_ARG_BITS'(rx_width) ? RX_IDLE : RX_ARM;
           rx_returning <= '0;
