@@ -209,6 +209,24 @@ async def training_word_recognition(dut):
             assert int(dut.ts_probe_valid.value) == expected, f"word {word:032x}"
 
 
+
+@cocotb.test()
+async def width_clamp_and_mask(dut):
+    # SW_WIDTH code 0 acts as x2 and codes above LANES act as LANES, and a
+    # width of 2^c lanes uses lanes 0 to 2^c - 1 of the build
+    for code in range(8):
+        dut.width_code.value = code
+        await settle()
+        for lanes in (4, 8, 16):
+            widest = lanes.bit_length() - 1
+            want = min(max(code, 1), widest)
+            got = int(getattr(dut, f"clamp_x{lanes}").value)
+            assert got == want, f"LANES {lanes}, code {code}: clamp {got}, want {want}"
+            want_mask = (1 << min(1 << code, lanes)) - 1
+            got_mask = int(getattr(dut, f"mask_x{lanes}").value)
+            assert got_mask == want_mask, f"LANES {lanes}, code {code}: mask {got_mask:#x}, want {want_mask:#x}"
+
+
 def test_pkg():
     runner.run(
         toplevel="jj_pkg_tb",
