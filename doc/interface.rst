@@ -163,7 +163,7 @@ phy_tx_lane_en changes only in the cycle after a strobe, so a lane starts and st
 2.6 PHY receive
 ---------------
 
-In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored. phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
+In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored. A word presented while both are high is received, even if one of them falls before the word has left the receiver's alignment and deskew stages (section 5.4). phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
 
 2.7 APB and interrupt
 ---------------------
@@ -455,13 +455,15 @@ A word is a training word when its SYNC field matches and its CHECK field is the
 
 Each transmitter keeps a 5-bit wire-word count that advances in every strobe cycle and runs freely from core reset. Every training word carries the count of the word slot in which it is sent, on whichever lane.
 
-A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns. phy_rx_lane_up low clears the alignment and deskew of its lane.
+A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns.
+
+When phy_rx_lane_up of a lane falls, the words that the lane took before are still received, including those that wait in its deskew delay, and its words from the fall on are ignored. The lane keeps its alignment and deskew for 9 further cycles with phy_rx_valid high, enough for its last words to leave the deepest deskew delay, and then clears them. It aligns afresh after that, even if phy_rx_lane_up has risen again meanwhile.
 
 The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed. When the latest lane leaves, as in a narrowing, the delays shrink to what the remaining lanes need. A word slot without a PHY word then passes the next stored word of every lane, so no word is lost, and at 64 GT/s a shrink of 8 words ends within 128 cycles. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
 
 A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
 
-A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane and none of them is a training word. Any other flit is dropped and counted in no register. While lane 0 is not ready, no flit is framed at all.
+A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane while the lane was up, and none of them is a training word. Any other flit is dropped and counted in no register. While lane 0 is not ready, no flit is framed at all.
 
 5.5 Training sequence
 ---------------------
@@ -687,7 +689,7 @@ An end in IDLE_ENTRY puts its transmit lanes to sleep once all of the following 
 
 The transmit lanes are disabled at the word-slot boundary where the last flit ends, so that no word follows it. Its receiver stays enabled until the far end's lanes go quiet, and it then disables its receive lanes. The end is in SLEEP when both have happened, and it raises the IDLE_ENTER interrupt. Widths and all link-layer state are kept.
 
-A lost IDLE_ACK costs only time, because the responder keeps repeating it and stays awake until the requester is quiet. A lost CREDIT among the closing flits is repaired when the far end wakes the link (section 9.3).
+A lost IDLE_ACK costs only time, because the responder keeps repeating it and stays awake until the requester is quiet. Every closing flit whose words reach the far PHY before its lanes go quiet is received (section 5.4), so a closing flit is lost only when it fails its check. A CREDIT lost in this way is repaired when the far end wakes the link (section 9.3).
 
 9.3 Wake
 --------

@@ -14,6 +14,7 @@ module jj_lane_deskew
 
     input logic              in_valid,
     input word_t [LANES-1:0] in_word,
+    input logic  [LANES-1:0] in_live,
     input logic  [LANES-1:0] aligned,
 
     output logic              out_valid,
@@ -32,7 +33,7 @@ module jj_lane_deskew
 
   localparam int unsigned LINE_SLOT_BITS = $clog2(SKEW_MAX);
   localparam int unsigned DELAY_BITS = WCOUNT_BITS + 1;
-  localparam int unsigned ENTRY_BITS = WORD_BITS + 2;
+  localparam int unsigned ENTRY_BITS = WORD_BITS + 3;
   localparam int unsigned LANE_BITS = LANES > 1 ? $clog2(LANES) : 1;
 
   typedef logic signed [DELAY_BITS-1:0] delay_t;
@@ -50,7 +51,7 @@ module jj_lane_deskew
     first = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       fields[lane] = ts_word_t'(in_word[lane]);
-      is_ts[lane] = aligned[lane] && ts_is_valid(in_word[lane]) &&
+      is_ts[lane] = aligned[lane] && in_live[lane] && ts_is_valid(in_word[lane]) &&
           fields[lane].lane == LANE_ID_BITS'(lane);
       if (is_ts[lane]) begin
         first = LANE_BITS'(lane);
@@ -183,30 +184,36 @@ module jj_lane_deskew
     end
 
     // Delay line and output register
-    assign entry = {is_ts[lane], fields[lane].reseed, in_word[lane]};
+    assign entry = {in_live[lane], is_ts[lane], fields[lane].reseed, in_word[lane]};
     assign tap   = delay[lane] <= 0 ? entry : line[LINE_SLOT_BITS'(delay[lane]-1)];
 
     always_ff @(posedge line_clk[lane]) begin
       line <= {line[SKEW_MAX-2:0], entry};
     end
 
-    logic [ENTRY_BITS-1:0] out_entry;
+    logic [ENTRY_BITS-2:0] out_entry;
+    logic                  out_live;
+    logic                  live_now;
 
     always_ff @(posedge lane_clk[lane]) begin
       if (emit) begin
-        out_entry <= tap;
+        out_entry <= tap[ENTRY_BITS-2:0];
       end
     end
 
     assign {out_ts[lane], out_reseed[lane], out_word[lane]} = out_entry;
 
-    // A lane is ready once a reseed marker has passed at its final delay
-    assign marker = emit && tap[ENTRY_BITS-1] && tap[ENTRY_BITS-2];
+    // A lane is ready once a reseed marker has passed at its final delay,
+    // and only for a live word
+    assign marker = emit && tap[ENTRY_BITS-2] && tap[ENTRY_BITS-3];
     assign moved = in_valid && is_ts[lane] && deskewed[lane] && fresh != held;
+
+    assign live_now = emit ? tap[ENTRY_BITS-1] : out_live;
 
     always_ff @(posedge clk) begin
       if (rst) begin
         seeded          <= 1'b0;
+        out_live        <= 1'b0;
         out_ready[lane] <= 1'b0;
       end else begin
         if (!deskewed[lane] || moved) begin
@@ -214,7 +221,9 @@ module jj_lane_deskew
         end else if (marker && !waiting[lane]) begin
           seeded <= 1'b1;
         end
-        out_ready[lane] <= aligned[lane] && deskewed[lane] && !waiting[lane] && (seeded || marker);
+        out_live <= live_now;
+        out_ready[lane] <= aligned[lane] && deskewed[lane] && !waiting[lane] && (seeded || marker) &&
+            live_now;
       end
     end
   end

@@ -26,6 +26,11 @@ module jj_lane_rx
   localparam int unsigned INDEX_BITS = 3;
   localparam int unsigned CHUNKS = FLIT_BITS / WORD_BITS;
 
+  // Valid words for which a lane keeps its alignment after its lock goes,
+  // enough for its last words to leave the deepest deskew line
+  localparam int unsigned LINGER_WORDS = SKEW_MAX + 1;
+  localparam int unsigned LINGER_BITS = $clog2(LINGER_WORDS + 1);
+
   // Cycles from a flit on rx to its trusted header on peer: two in the FEC
   // decoder, three in the CRC engine and one at the sequence check
   localparam int unsigned PEER_LATENCY = 6;
@@ -39,15 +44,56 @@ module jj_lane_rx
   typedef logic signed [TO_GO_BITS-1:0] to_go_t;
 
   // ==========================================================================
+  // Lane lock
+  // ==========================================================================
+  // A word taken while the lane is up is live and is received in full, even
+  // if it is still in the alignment or deskew stages when the lock goes. The
+  // lane then keeps its clocks and alignment for LINGER_WORDS valid words,
+  // which carry its last live words out of the deskew line, and every word
+  // from the fall until the alignment clears is dead. A lane that locks
+  // again meanwhile aligns afresh after that.
+
+  logic [LANES-1:0] lane_held;
+  logic [LANES-1:0] lock;
+  logic [LANES-1:0] fallen;
+  logic [LANES-1:0] live;
+  logic [LANES-1:0] lane_up;
+
+  assign lock = phy_rx_lane_up | lane_held;
+  assign live = lock & ~fallen;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_linger
+    logic [LINGER_BITS-1:0] linger;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        linger <= '0;
+      end else if (live[lane]) begin
+        linger <= LINGER_BITS'(LINGER_WORDS);
+      end else if (phy_rx_valid && linger != '0) begin
+        linger <= linger - 1'b1;
+      end
+    end
+
+    assign lane_up[lane] = live[lane] || linger != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fallen <= '0;
+    end else begin
+      fallen <= lane_up & (fallen | ~lock);
+    end
+  end
+
+  // ==========================================================================
   // Lane clocks
   // ==========================================================================
-  // Three gated clocks per lane: the lane clock follows phy_rx_lane_up one
-  // cycle late and is on through reset, so the gated registers take their
-  // reset. The rotation clock runs for each valid word of a lane that is up,
-  // and the line clock one cycle after it, in step with the deskew input.
+  // Three gated clocks per lane: the lane clock follows lane_up one cycle
+  // late and is on through reset, so the gated registers take their reset.
+  // The rotation clock runs for each valid word of a lane that is up, and
+  // the line clock one cycle after it, in step with the deskew input.
 
-  logic [LANES-1:0] lane_up;
-  logic [LANES-1:0] lane_held;
   logic [LANES-1:0] lane_clk_en;
   logic [LANES-1:0] rotate_clk_en;
   logic [LANES-1:0] line_clk_en;
@@ -100,14 +146,25 @@ module jj_lane_rx
   logic  [LANES-1:0] aligned;
   logic  [LANES-1:0] align_fault;
   logic  [LANES-1:0] skew_fault;
+  logic  [LANES-1:0] live_window;
+  logic  [LANES-1:0] live_rotated;
 
+  // Live marks follow each word through the window and rotation registers
   always_ff @(posedge clk) begin
     if (rst) begin
       window_valid  <= 1'b0;
       rotated_valid <= 1'b0;
+      live_window   <= '0;
+      live_rotated  <= '0;
     end else begin
       window_valid  <= phy_rx_valid;
       rotated_valid <= window_valid;
+      if (phy_rx_valid) begin
+        live_window <= live;
+      end
+      if (window_valid) begin
+        live_rotated <= live_window;
+      end
     end
   end
 
@@ -148,6 +205,7 @@ module jj_lane_rx
       .line_clk  (line_clk),
       .in_valid  (rotated_valid),
       .in_word   (rotated),
+      .in_live   (live_rotated),
       .aligned   (aligned),
       .out_valid (desk_valid),
       .out_word  (desk_word),
@@ -381,8 +439,6 @@ module jj_lane_rx
       lane_held[lane] = counting && data_lanes[lane] && (1 << ctl.rx_width_next) <= lane;
     end
   end
-
-  assign lane_up = phy_rx_lane_up | lane_held;
 
   // The leaving lanes of a narrowing may go down before the switch flit
   // reaches the destriper, so the power manager stops watching them once a
