@@ -32,6 +32,10 @@ SOURCES = [
 LANE_FIFO_DEPTH = 8
 ALIGN_TIMEOUT = 3000
 
+# A lane keeps its alignment for nine valid words after its lock goes
+# (Interface Specification, section 5.4)
+LINGER_WORDS = 9
+
 
 def mask(lanes):
     return (1 << lanes) - 1
@@ -103,10 +107,23 @@ class Harness:
         lanes = list(lanes)
         down = sum(1 << lane for lane in lanes)
         self.lane_up &= ~down
-        await self.run(2)
+        await self.run_down(down)
         for lane, (skew, offset) in zip(lanes, lm.random_skews(self.rng, len(lanes), spread)):
             self.channels[lane].set_delay(skew, offset)
         self.lane_up |= down
+
+    async def run_down(self, down):
+        """Lanes kept down until the receiver has cleared their alignment.
+
+        The words taken before the fall still leave the deskew, so the old
+        alignment stays visible for LINGER_WORDS valid words.
+        """
+        words = 0
+        while words < LINGER_WORDS:
+            await self.run(1)
+            words += int(self.dut.phy_rx_valid.value)
+        await self.run(4)
+        assert self.aligned & down == 0, f"lanes {self.aligned & down:#x} still aligned after their lock went"
 
     def check_flit(self, valid, flit):
         if not valid:
@@ -180,11 +197,15 @@ class PeerHarness(Harness):
         if valid and self.sent_cycle:
             self.latency[self.cycle - self.sent_cycle.popleft()] += 1
 
+    def before_words(self, valid):
+        """Lane lock for this cycle, set by tests that drop it on cue."""
+
     async def step(self):
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle += 1
         valid = next(self.valid)
+        self.before_words(valid)
         dut.rst.value = int(self.reset_now)
         dut.phy_rx_valid.value = valid
         dut.phy_rx_lane_up.value = self.lane_up
@@ -403,6 +424,72 @@ async def data_lane_lost(dut):
         await harness.run(40)
         assert not harness.sent
     dut._log.info("stats %s", dict(harness.stats))
+
+
+class StopHarness(PeerHarness):
+    """The far transmitter stops its flits and every lane then loses lock.
+
+    A lane's PHY keeps lock up to the word that holds the last bit of its
+    last flit word, after its own delay and bit offset, and drops it from the
+    next word on, as at the far end's entry to sleep.
+    """
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.countdown = None
+
+    def lateness(self, lane):
+        channel = self.channels[lane]
+        return channel.skew + int(channel.offset > 0)
+
+    def before_words(self, valid):
+        peer = self.peer
+        if not valid:
+            return
+        if peer.flits_now and not peer.flits and peer.index == 0 and peer.wcount % lm.TS_SEQ_WORDS == 0:
+            self.countdown = [self.lateness(lane) for lane in range(self.lanes)]
+        if self.countdown is None:
+            return
+        for lane, left in enumerate(self.countdown):
+            if left == 0:
+                self.lane_up &= ~(1 << lane)
+            else:
+                self.countdown[lane] = left - 1
+
+
+@cocotb.test()
+async def last_flit_before_lanes_stop(dut):
+    """Every flit whose words arrive before the lanes lose lock is received.
+
+    Each lane drops phy_rx_lane_up right after its own last flit word, with
+    skew and bit offsets between the lanes, and no word after the drop may
+    form a flit.
+    """
+    harness = StopHarness(dut, seed=1212)
+    await harness.start()
+    lanes = harness.lanes
+    for round_index, width in enumerate(lm.widths_for(lanes) * 2):
+        harness.valid = lm.strobe_pattern(harness.rng, ["gap16", "random", "full"][round_index % 3])
+        harness.countdown = None
+        harness.lane_up = mask(lanes)
+        if round_index % 4 == 0:
+            await harness.set_skews([])
+            for channel in harness.channels:
+                channel.set_delay(0, 0)
+        else:
+            # Seven words and a bit offset keep the latest lane within the
+            # eight words of deskew
+            await harness.set_skews(range(lanes), spread=lm.SKEW_MAX - 1)
+        await harness.train(width)
+        await harness.run(harness.rng.randrange(100, 300))
+        harness.peer.flits = False
+        await harness.run(60)
+        assert harness.lane_up == 0, f"lanes {harness.lane_up:#x} still up"
+        assert not harness.sent, f"x{width}: {len(harness.sent)} flits lost before the lanes stopped"
+        harness.stats["stops"] += 1
+        await harness.run(20)
+    dut._log.info("stats %s, cycles without a flit %d", dict(harness.stats), harness.flit_gaps)
+    assert harness.stats["stops"] == 2 * len(lm.widths_for(lanes))
 
 
 # ============================================================================
