@@ -11,9 +11,6 @@ MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model
                "model_idle_cross_refused"]
 
 # Expected failures on the merged design, each with its reason
-LAST_FLIT_DROPPED = pytest.mark.xfail(
-    reason="the far receiver does not count the corrupted last flit before the lanes stop, so CRC_FAIL "
-           "and UNCORRECTABLE read 0 where 1 is due", strict=False)
 WAKE_TIMEOUT_SEQ = pytest.mark.xfail(
     reason="after its link-down end a sends two null flits with SEQ 0 before its training words start, "
            "and the channel model takes them as a SEQ error because it restarts SEQ only at LIVE = 0 training",
@@ -30,7 +27,6 @@ def test_idle_wake(event):
     run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=2)
 
 
-@LAST_FLIT_DROPPED
 @pytest.mark.parametrize("end", ["a", "b"])
 def test_idle_last_closing_lost(end):
     run("idle_last_closing_lost", JJ_END=end)
