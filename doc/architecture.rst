@@ -178,16 +178,18 @@ rx_switch_seq_valid  One cycle, with rx_switch_seq set to the SEQ of the first
 
 While the count runs, lane receive holds the lane-up of every leaving lane of a narrowing high, because the far transmitter disables those lanes at the switch flit and their last words at the old width can still be in the deskew lines. The hold ends with the last flit at the old width, and the deskew then drains as described above.
 
-The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en, so a disabled lane holds all of them still.
+Lane receive sees phy_rx_lane_up already masked by phy_rx_lane_en. Its internal lane-up stays high for 9 valid words after that input falls, which carries the words taken before the fall out of the deepest deskew line. Each word carries a live mark through the window, rotation and deskew registers, and a word taken from the fall on is never ready, so no flit is built from it. The lane-up then falls for at least one cycle, which clears the alignment, even if the input has risen again.
+
+The per-lane datapath registers run from three gated copies of the core clock (``jj_clock_gate``), each with a registered enable, as listed in the table below. A lane whose internal lane-up is low holds all of them still.
 
 ===========  =========================================  ==========================================
 Clock        Enable register                            Registers
 ===========  =========================================  ==========================================
-Lane         phy_rx_lane_up one cycle late, set during  PHY input window, deskew output register,
-             reset so the gated registers take their    descrambler
-             reset
-Rotation     phy_rx_valid and phy_rx_lane_up one cycle  Rotated word
-             late
+Lane         Internal lane-up one cycle late, set       PHY input window, deskew output register,
+             during reset so the gated registers take   descrambler
+             their reset
+Rotation     phy_rx_valid and internal lane-up one      Rotated word
+             cycle late
 Line         The rotation enable one cycle late         Deskew shift register
 ===========  =========================================  ==========================================
 
