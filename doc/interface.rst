@@ -629,7 +629,7 @@ Each direction has its own width, chosen by its transmitter and followed by the 
 
 With AUTO_WIDTH at 0 the transmitter's target width is SW_WIDTH, and it changes to it directly, in one step, whenever the two differ. With AUTO_WIDTH at 1 it measures its load in fixed windows of 1,024 cycles. At the end of each window it compares D, the data flits (new and replayed) put on the wire in the window, with the capacity C = 60 x W of the current width W. It widens by one step when 256 x D exceeds UP x C and W is below LANES, and it narrows by one step when 256 x D is below DOWN x C and W is above x2. UP and DOWN are the fields of WIDTH_THRESH.
 
-A change is started only in ACTIVE, with no other change in progress, no idle outstanding and the training of the link complete. It becomes due in the first cycle in which the target differs from the current width while these conditions hold, and it is in progress from the next cycle until its switch flit or until it is abandoned. Idle is outstanding at an end from the cycle of its decision to send IDLE_REQ or IDLE_ACK (section 9.1) until IDLE_NAK ends its request or the link next enters ACTIVE from another state. A change whose target differs in the cycle of that decision is therefore refused, and its target is taken up once idle is no longer outstanding. A target that changes during a change is taken up after it. A load window that ends during a change or while idle is outstanding is not used.
+A change is started only in ACTIVE, with no other change in progress, no idle outstanding and the training of the link complete. It becomes due in the first cycle in which the target differs from the current width while these conditions hold, and it is in progress from the next cycle until its switch flit or until it is abandoned. Idle is outstanding at an end from the cycle of its decision to send IDLE_REQ or IDLE_ACK (section 9.1) until IDLE_NAK ends its request or the link next enters ACTIVE from another state. A change whose target differs in the cycle of that decision is therefore refused. A target from SW_WIDTH is taken up once idle is no longer outstanding. With AUTO_WIDTH at 1, a step whose change has not started when the end leaves these conditions is dropped, and a later load window decides again. A target that changes during a change is taken up after it. A load window that ends during a change or while idle is outstanding is not used.
 
 8.2 Narrowing
 -------------
@@ -674,7 +674,7 @@ The requester sends IDLE_REQ and, from that moment until the answer, sends no ne
 
 The responder checks its conditions after processing the ACK of the header that carries IDLE_REQ. It answers IDLE_ACK when it is ACTIVE, the SEQ of that null flit equals its R, its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK, and an end that is not ACTIVE (in INIT, for example) always answers IDLE_NAK. A responder that decides to answer IDLE_ACK sends no new data flit from that decision on, because a data flit stamped before the IDLE_ACK would reach a requester that sleeps without acknowledging it. A responder already in IDLE_ENTRY answers a repeated IDLE_REQ with IDLE_ACK again. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
 
-A width change and an idle decision never overlap at one end. A change of the end's own transmit width that became due in an earlier cycle is in progress at the decision, so the end makes no request and answers IDLE_NAK. A change whose target differs only from the cycle of the decision on is refused until idle is no longer outstanding (section 8.1). An end therefore has no countdown running when idle is agreed, and it sends no WIDTH_SWITCH header from its idle decision until idle is no longer outstanding. A WIDTH_REQ that arrives in the cycle of an IDLE_REQ decision is granted as usual (section 8.2), and the far end, whose change is then in progress, answers the request with IDLE_NAK.
+A width change and an idle decision never overlap at one end. A change of the end's own transmit width that became due in an earlier cycle is in progress at the decision, so the end makes no request and answers IDLE_NAK. A change whose target differs only from the cycle of the decision on is refused (section 8.1). A target from SW_WIDTH is taken up once idle is no longer outstanding, and a step of AUTO_WIDTH is dropped. An end therefore has no countdown running when idle is agreed, and it sends no WIDTH_SWITCH header from its idle decision until idle is no longer outstanding. A WIDTH_REQ that arrives in the cycle of an IDLE_REQ decision is granted as usual (section 8.2), and the far end, whose change is then in progress, answers the request with IDLE_NAK.
 
 Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel about 60 cycles, plus up to 16 wire flits of drain at the responder), so that an IDLE_REQ is never repeated while its answer is still on the way.
 
@@ -1032,9 +1032,10 @@ Idle handshake            IDLE_REQ crosses IDLE_REQ             Section 9.1, eac
                                                                 other's request as the answer
 Idle handshake            IDLE_REQ meets a pending retry        The responder answers IDLE_NAK
 Idle and width            IDLE_REQ crosses WIDTH_REQ            Width proceeds, idle is refused
-Idle and width            Idle decision (IDLE_REQ or IDLE_ACK)  The idle decision stands, and the
-                          and a new width target in the same    change is refused until idle is
-                          cycle                                 no longer outstanding
+Idle and width            Idle decision (IDLE_REQ or IDLE_ACK)  The idle decision stands. The
+                          and a new width target in the same    change is refused, and it is
+                          cycle                                 made after idle for SW_WIDTH
+                                                                and dropped for AUTO_WIDTH
 Idle and width            Width change due one cycle before     The change starts, and the end
                           an idle decision                      neither requests idle nor answers
                                                                 IDLE_ACK

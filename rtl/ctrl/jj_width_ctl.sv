@@ -137,11 +137,13 @@ module jj_width_ctl
   assign up_limit   = (PRODUCT_BITS'(width_up) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
   assign down_limit = (PRODUCT_BITS'(width_down) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
 
-  // A window that ends during a change is not used
+  // A window that ends during a change is not used, and a step that has not
+  // started when the start conditions lapse, as at an idle decision, is
+  // dropped
   always_ff @(posedge clk) begin
     if (rst) begin
       auto_target <= WIDTH_X2;
-    end else if (!auto_width || tx_busy) begin
+    end else if (!auto_width || tx_busy || !start_ok) begin
       auto_target <= tx_switch ? tx_new : tx_width;
     end else if (decide && start_ok) begin
       if (demand > up_limit && tx_width < width_e'(LANES_CODE)) begin
