@@ -1144,6 +1144,83 @@ async def idle_interrupted(dut):
     await bench.run_until(lambda: bench.events["link_down"] == 1, 8000, "link-down in WAKE")
     assert bench.state() == TRAIN and int(dut.phy_wake_req.value) == 0
 
+
+async def refuse_request(bench):
+    """The far end answers the DUT's IDLE_REQ with IDLE_NAK soon after it is
+    stamped, well inside RETRY_TIMEOUT as section 9.1 requires."""
+    dut = bench.dut
+    asked = bench.stamped.count((CTL_IDLE_REQ, 0))
+    await bench.run_until(lambda: bench.stamped.count((CTL_IDLE_REQ, 0)) > asked, 1000, "IDLE_REQ")
+    await bench.run(10)
+    bench.send(control_msg(CTL_IDLE_NAK, 0), data=0)
+    await bench.run_until(lambda: int(dut.hold_new.value) == 0, 200, "IDLE_NAK taken")
+
+
+async def calm_down(bench):
+    """Idle off, nothing outstanding and no width change in progress."""
+    dut = bench.dut
+    dut.idle_en.value = 0
+    await bench.run(4)
+    if int(dut.hold_new.value):
+        await refuse_request(bench)
+    await bench.run_until(lambda: int(dut.hold_new.value) == 0 and int(dut.width_busy.value) == 0,
+                          4000, "calm link")
+    assert bench.state() == ACTIVE
+
+
+@cocotb.test()
+async def idle_against_width_target(dut):
+    """A new SW_WIDTH target a few cycles either side of the idle decision.
+
+    A target that differs before the decision cycle starts its change, and
+    the end makes no request while it runs. A target that differs from the
+    decision cycle on is refused, no WIDTH_REQ leaves while the request is
+    outstanding, and the change is made after IDLE_NAK.
+    """
+    bench = PowerBench(dut, 36)
+    top = bench.lanes.bit_length() - 1
+    await idle_up(bench, width=top, idle_time=100)
+    far_answers(bench, None)
+
+    # Steps from the write of IDLE_EN to the one whose inputs meet the decision
+    dut.idle_en.value = 1
+    steps = 0
+    while not int(dut.hold_new.value):
+        await bench.step()
+        steps += 1
+        assert steps < 2000, "no idle decision"
+    lead = steps - 1
+    await calm_down(bench)
+
+    width = top
+    for offset in range(-3, 4):
+        width = top - 1 if width == top else top
+        bench.stamped.clear()
+        dut.idle_en.value = 1
+        await bench.run(lead + offset)
+        dut.sw_width.value = width
+        overlap = 0
+        for _ in range(lead + 40):
+            await bench.step()
+            overlap += int(dut.hold_new.value) and int(dut.width_busy.value)
+        if offset < 0:
+            assert int(dut.hold_new.value) == 0, f"offset {offset}: idle decided while the change runs"
+            await grant_when_requested(bench, width)
+            await bench.run_until(lambda: int(dut.tx_width.value) == width, 600, "switch")
+            assert int(dut.hold_new.value) == 0, f"offset {offset}: idle decided while the change runs"
+        else:
+            assert int(dut.hold_new.value) == 1, f"offset {offset}: no idle decision"
+            dut.idle_en.value = 0
+            await refuse_request(bench)
+            assert not any(kind == CTL_WIDTH_REQ for kind, _ in bench.stamped), \
+                f"offset {offset}: WIDTH_REQ while idle is outstanding"
+            await grant_when_requested(bench, width)
+            await bench.run_until(lambda: int(dut.tx_width.value) == width, 600, "switch")
+        assert overlap == 0, f"offset {offset}: width change in progress with idle outstanding"
+        await calm_down(bench)
+    assert bench.state() == ACTIVE and bench.events["retrain"] == 0
+
+
 # ============================================================================
 # pytest items
 # ============================================================================
