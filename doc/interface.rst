@@ -163,7 +163,7 @@ phy_tx_lane_en changes only in the cycle after a strobe, so a lane starts and st
 2.6 PHY receive
 ---------------
 
-In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored. phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
+In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored. A word presented while both are high is received, even if one of them falls before the word has left the receiver's alignment and deskew stages (section 5.4). phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
 
 2.7 APB and interrupt
 ---------------------
@@ -455,13 +455,15 @@ A word is a training word when its SYNC field matches and its CHECK field is the
 
 Each transmitter keeps a 5-bit wire-word count that advances in every strobe cycle and runs freely from core reset. Every training word carries the count of the word slot in which it is sent, on whichever lane.
 
-A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns, and each such word sets the lane's bit in LANE_FAULT (section 11.4). phy_rx_lane_up low clears the alignment and deskew of its lane.
+A receiver aligns each lane by finding the bit rotation at which the lane's words are training words with the lane number of that lane. A lane is aligned after two consecutive training words at one rotation. The search keeps running, so a lane whose bit offset changes realigns during its next training. A training word with another lane number is never accepted, so such a lane never aligns, and each such word sets the lane's bit in LANE_FAULT (section 11.4).
+
+When phy_rx_lane_up of a lane falls, the words that the lane took before are still received, including those that wait in its deskew delay, and its words from the fall on are ignored. The lane keeps its alignment and deskew for 9 further cycles with phy_rx_valid high, enough for its last words to leave the deepest deskew delay, and then clears them. It aligns afresh after that, even if phy_rx_lane_up has risen again meanwhile.
 
 The receiver then deskews the aligned lanes against each other by their WCOUNT values. The first lane deskewed sets the reference count, and every later lane is delayed by its WCOUNT less the reference. A lane later than every deskewed lane holds the receiver output for the difference and delays the deskewed lanes further, and no word or flit is lost. A lane whose delay would fall outside 0 to 8 words is not deskewed, and its bit in LANE_FAULT is set. When the latest lane leaves, as in a narrowing, the delays shrink to what the remaining lanes need. A word slot without a PHY word then passes the next stored word of every lane, so no word is lost, and at 64 GT/s a shrink of 8 words ends within 128 cycles. A lane is ready once it is aligned and deskewed and a word with RESEED = 1 has passed at its final delay, and the flits after that word are received from it.
 
 A lane that returns for a wider width trains while the other lanes carry flits, and its WCOUNT places it against those lanes within the same 8-word range at every width. Lanes are not reversed or repaired, so a dead lane inside the requested width prevents training.
 
-A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane and none of them is a training word. Any other flit is dropped and counted in DROPPED (section 11.6). While lane 0 is not ready, no flit is framed at all.
+A flit is passed to the FEC decoder only when every one of its words on the lanes below the receive width came from a ready lane while the lane was up, and none of them is a training word. Any other flit is dropped and counted in DROPPED (section 11.6). While lane 0 is not ready, no flit is framed at all.
 
 5.5 Training sequence
 ---------------------
@@ -631,7 +633,7 @@ Each direction has its own width, chosen by its transmitter and followed by the 
 
 With AUTO_WIDTH at 0 the transmitter's target width is SW_WIDTH, and it changes to it directly, in one step, whenever the two differ. With AUTO_WIDTH at 1 it measures its load in fixed windows of 1,024 cycles. At the end of each window it compares D, the data flits (new and replayed) put on the wire in the window, with the capacity C = 60 x W of the current width W. It widens by one step when 256 x D exceeds UP x C and W is below LANES, and it narrows by one step when 256 x D is below DOWN x C and W is above x2. UP and DOWN are the fields of WIDTH_THRESH.
 
-A change is started only in ACTIVE, with no other change in progress, no idle request outstanding and the training of the link complete. A target that changes during a change is taken up after it. A load window that ends during a change is not used.
+A change is started only in ACTIVE, with no other change in progress, no idle outstanding and the training of the link complete. It becomes due in the first cycle in which the target differs from the current width while these conditions hold, and it is in progress from the next cycle until its switch flit or until it is abandoned. Idle is outstanding at an end from the cycle of its decision to send IDLE_REQ or IDLE_ACK (section 9.1) until IDLE_NAK ends its request or the link next enters ACTIVE from another state. A change whose target differs in the cycle of that decision is therefore refused. A target from SW_WIDTH is taken up once idle is no longer outstanding. With AUTO_WIDTH at 1, a step whose change has not started when the end leaves these conditions is dropped, and a later load window decides again. A target that changes during a change is taken up after it. A load window that ends during a change or while idle is outstanding is not used.
 
 8.2 Narrowing
 -------------
@@ -670,11 +672,13 @@ An end requests idle when IDLE_EN is 1, it is ACTIVE, and for IDLE_TIME consecut
 - Its receiver has nothing missing below H and no retry request pending.
 - Its TX stream offers nothing (tx_tvalid low) and the packer holds no slot.
 - tx_wake is low, and no CREDIT value has changed since it was last sent.
-- No width change is in progress.
+- No width change is in progress, at its transmitter or its receiver.
 
 The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits. To ensure this, an end stops new data flits when it decides to send either message and stamps it only after 16 consecutive wire flits without data, with its replay buffer empty, because data flits already on their way to the lanes are still sent. The request counts as outstanding from that decision.
 
 The responder checks its conditions after processing the ACK of the header that carries IDLE_REQ. It answers IDLE_ACK when it is ACTIVE, the SEQ of that null flit equals its R, its replay buffer is empty, its receiver has nothing missing and no retry pending, no CREDIT value of its own has changed since it was last sent, no width change is in progress and its packer holds no slot. Otherwise it answers IDLE_NAK, and an end that is not ACTIVE (in INIT, for example) always answers IDLE_NAK. A responder that decides to answer IDLE_ACK sends no new data flit from that decision on, because a data flit stamped before the IDLE_ACK would reach a requester that sleeps without acknowledging it. A responder already in IDLE_ENTRY answers a repeated IDLE_REQ with IDLE_ACK again. After IDLE_NAK the requester resumes, and it may request again after another IDLE_TIME. An end that receives IDLE_REQ while its own request is outstanding and its own conditions hold treats the received request as the answer to its own and also answers IDLE_ACK.
+
+A width change and an idle decision never overlap at one end. A change of the end's own transmit width that became due in an earlier cycle is in progress at the decision, so the end makes no request and answers IDLE_NAK. A change whose target differs only from the cycle of the decision on is refused (section 8.1). A target from SW_WIDTH is taken up once idle is no longer outstanding, and a step of AUTO_WIDTH is dropped. An end therefore has no countdown running when idle is agreed, and it sends no WIDTH_SWITCH header from its idle decision until idle is no longer outstanding. A WIDTH_REQ that arrives in the cycle of an IDLE_REQ decision is granted as usual (section 8.2), and the far end, whose change is then in progress, answers the request with IDLE_NAK.
 
 Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel about 60 cycles, plus up to 16 wire flits of drain at the responder), so that an IDLE_REQ is never repeated while its answer is still on the way.
 
@@ -689,7 +693,7 @@ An end in IDLE_ENTRY puts its transmit lanes to sleep once all of the following 
 
 The transmit lanes are disabled at the word-slot boundary where the last flit ends, so that no word follows it. Its receiver stays enabled until the far end's lanes go quiet, and it then disables its receive lanes. The end is in SLEEP when both have happened, and it raises the IDLE_ENTER interrupt. Widths and all link-layer state are kept.
 
-A lost IDLE_ACK costs only time, because the responder keeps repeating it and stays awake until the requester is quiet. A lost CREDIT among the closing flits is repaired when the far end wakes the link (section 9.3).
+A lost IDLE_ACK costs only time, because the responder keeps repeating it and stays awake until the requester is quiet. Every closing flit whose words reach the far PHY before its lanes go quiet is received (section 5.4), so a closing flit is lost only when it fails its check. A CREDIT lost in this way is repaired when the far end wakes the link (section 9.3).
 
 9.3 Wake
 --------
@@ -1050,6 +1054,13 @@ Idle handshake            IDLE_REQ crosses IDLE_REQ             Section 9.1, eac
                                                                 other's request as the answer
 Idle handshake            IDLE_REQ meets a pending retry        The responder answers IDLE_NAK
 Idle and width            IDLE_REQ crosses WIDTH_REQ            Width proceeds, idle is refused
+Idle and width            Idle decision (IDLE_REQ or IDLE_ACK)  The idle decision stands. The
+                          and a new width target in the same    change is refused, and it is
+                          cycle                                 made after idle for SW_WIDTH
+                                                                and dropped for AUTO_WIDTH
+Idle and width            Width change due one cycle before     The change starts, and the end
+                          an idle decision                      neither requests idle nor answers
+                                                                IDLE_ACK
 Width switch              Countdown and RETRY requests          One RETRY may replace one
                                                                 countdown header, and any other
                                                                 waits for the countdown end

@@ -61,6 +61,7 @@ module jj_width_ctl
 
     // Status and events
     output logic tx_busy,
+    output logic tx_starting,
     output logic rx_busy,
     output seq_t tx_switch_seq_q,
     output seq_t rx_switch_seq_q,
@@ -92,23 +93,6 @@ module jj_width_ctl
   // ==========================================================================
   // Width helpers
   // ==========================================================================
-
-  function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code);
-    if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
-      return WIDTH_X2;
-    end else if (code > WIDTH_CODE_BITS'(LANES_CODE)) begin
-      return width_e'(LANES_CODE);
-    end
-    return width_e'(code);
-  endfunction
-
-  function automatic logic [LANES-1:0] width_mask(input width_e width);
-    logic [LANES-1:0] mask;
-    for (int index = 0; index < LANES; index++) begin
-      mask[index] = index < (1 << width);
-    end
-    return mask;
-  endfunction
 
   function automatic logic width_in_range(input logic [CTL_ARG_BITS-1:0] code);
     return code >= CTL_ARG_BITS'(WIDTH_X2) && code <= CTL_ARG_BITS'(LANES_CODE);
@@ -153,11 +137,13 @@ module jj_width_ctl
   assign up_limit   = (PRODUCT_BITS'(width_up) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
   assign down_limit = (PRODUCT_BITS'(width_down) * PRODUCT_BITS'(FLITS_PER_LANE)) << tx_width;
 
-  // A window that ends during a change is not used
+  // A window that ends during a change is not used, and a step that has not
+  // started when the start conditions lapse, as at an idle decision, is
+  // dropped
   always_ff @(posedge clk) begin
     if (rst) begin
       auto_target <= WIDTH_X2;
-    end else if (!auto_width || tx_busy) begin
+    end else if (!auto_width || tx_busy || !start_ok) begin
       auto_target <= tx_switch ? tx_new : tx_width;
     end else if (decide && start_ok) begin
       if (demand > up_limit && tx_width < width_e'(LANES_CODE)) begin
@@ -170,7 +156,7 @@ module jj_width_ctl
     end
   end
 
-  assign target = auto_width ? auto_target : width_clamp(sw_width);
+  assign target = auto_width ? auto_target : width_clamp(sw_width, LANES);
 
   // ==========================================================================
   // Transmitter
@@ -191,6 +177,7 @@ module jj_width_ctl
   logic                          failed;
   width_e                        failed_width;
   logic                          start;
+  logic                          start_q;
 
   assign peer_arg = msg_ctl_arg(peer_msg);
   assign peer_control = peer_valid && msg_is_control(peer_msg);
@@ -205,6 +192,19 @@ module jj_width_ctl
   // An abandoned width is not requested again until the target moves or the
   // link leaves ACTIVE, so that a dead lane does not repeat WIDTH_FAIL forever
   assign start = start_ok && target != tx_width && !(failed && target == failed_width);
+
+  // A change starts in the cycle after it becomes due. An idle decision in
+  // the cycle where it becomes due then refuses it through start_ok, without
+  // a path from the idle answer check into the transmit state.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start;
+    end
+  end
+
+  assign tx_starting = start && start_q;
 
   always_ff @(posedge clk) begin
     if (rst || train_fresh || !tx_keep || (failed && target != failed_width)) begin
@@ -225,7 +225,7 @@ module jj_width_ctl
       lead         <= '0;
     end else begin
       if (train_fresh) begin
-        tx_width <= width_clamp(sw_width);
+        tx_width <= width_clamp(sw_width, LANES);
       end else if (tx_switch) begin
         tx_width <= tx_new;
       end
@@ -236,12 +236,12 @@ module jj_width_ctl
       end else begin
         case (tx_state)
           TX_IDLE: begin
-            if (start) begin
+            if (tx_starting) begin
               tx_new <= target;
               lead   <= '0;
               if (target > tx_width) begin
                 tx_state     <= TX_TRAIN;
-                tx_returning <= width_mask(target) & ~width_mask(tx_width);
+                tx_returning <= LANES'(width_mask(target, LANES) & ~width_mask(tx_width, LANES));
               end else begin
                 tx_state <= TX_REQ;
               end
@@ -309,7 +309,7 @@ module jj_width_ctl
   logic                       rx_drop;
   logic                       request_new;
 
-  assign align_done  = (width_mask(rx_new) & ~rx_aligned) == '0;
+  assign align_done  = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
   assign align_late  = train_timeout != '0 && align_timer >= train_timeout;
   assign rx_drop     = !rx_keep;
   assign request_new = request_rx && !(rx_state == RX_ARM && peer_arg == CTL_ARG_BITS'(rx_new));
@@ -335,8 +335,12 @@ module jj_width_ctl
         rx_new      <= width_e'(peer_arg);
         align_timer <= '0;
         if (peer_arg > CTL_ARG_BITS'(rx_width)) begin
-          rx_state     <= RX_ALIGN;
-          rx_returning <= width_mask(width_e'(peer_arg)) & ~width_mask(rx_width);
+          rx_state <= RX_ALIGN;
+          rx_returning <= LANES'(width_mask(
+              width_e'(peer_arg), LANES
+          ) & ~width_mask(
+              rx_width, LANES
+          ));
         end else begin
           rx_state     <= peer_arg == CTL_ARG_BITS'(rx_width) ? RX_IDLE : RX_ARM;
           rx_returning <= '0;
