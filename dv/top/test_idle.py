@@ -10,11 +10,6 @@ DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model_idle_ack_lost",
                "model_idle_cross_refused"]
 
-# Expected failures on the merged design, each with its reason
-LAST_FLIT_DROPPED = pytest.mark.xfail(
-    reason="the far receiver does not count the corrupted last flit before the lanes stop, so CRC_FAIL "
-           "and UNCORRECTABLE read 0 where 1 is due", strict=False)
-
 
 def run(testcase, **env):
     link_build.run(testcase, **DEFAULT, module="idle_tests",
@@ -26,7 +21,6 @@ def test_idle_wake(event):
     run("idle_wake", JJ_WAKE=event, JJ_ROUNDS=2)
 
 
-@LAST_FLIT_DROPPED
 @pytest.mark.parametrize("end", ["a", "b"])
 def test_idle_last_closing_lost(end):
     run("idle_last_closing_lost", JJ_END=end)

@@ -41,6 +41,7 @@ module jj_power_mgr
     // Lanes
           jj_lane_ctl_if.pm             lane,
     input logic             [LANES-1:0] rx_ts_lanes,
+    input logic                         rx_ts_framed,
     input logic                         rx_flit,
     input logic                         flit_sent,
     input logic                         wire_flit,
@@ -110,25 +111,8 @@ module jj_power_mgr
   } state_e;
 
   // ==========================================================================
-  // Width helpers
+  // Own depth code
   // ==========================================================================
-
-  function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code);
-    if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
-      return WIDTH_X2;
-    end else if (code > WIDTH_CODE_BITS'(LANES_CODE)) begin
-      return width_e'(LANES_CODE);
-    end
-    return width_e'(code);
-  endfunction
-
-  function automatic logic [LANES-1:0] width_mask(input width_e width);
-    logic [LANES-1:0] mask;
-    for (int index = 0; index < LANES; index++) begin
-      mask[index] = index < (1 << width);
-    end
-    return mask;
-  endfunction
 
   function automatic depth_code_e own_depth();
     if (DEPTH >= 256) begin
@@ -152,9 +136,11 @@ module jj_power_mgr
   depth_code_e                       peer_depth_q;
   logic                              peer_live;
   logic                              peer_ts;
+  logic                              peer_framed;
   logic                              peer_flits;
   logic        [     PHASE_BITS-1:0] phase;
   logic                              lane_flits;
+  logic                              lane_training;
   logic        [     COUNT_BITS-1:0] sequences;
   logic        [     TIMER_BITS-1:0] train_timer;
   logic        [     TIMER_BITS-1:0] health_timer;
@@ -178,9 +164,10 @@ module jj_power_mgr
   // ==========================================================================
   // Wire-word phase and lane flit mirror
   // ==========================================================================
-  // Lane transmit starts and stops flits where the wire-word count is a
-  // multiple of TS_SEQ_WORDS. Its count runs from the same reset on the same
-  // strobe, so a local copy of the low bits tells when flits really stop.
+  // Lane transmit starts and stops flits and training where the wire-word
+  // count is a multiple of TS_SEQ_WORDS. Its count runs from the same reset on
+  // the same strobe, so a local copy of the low bits tells when flits really
+  // stop and which sequences really carry training words.
 
   logic                              sequence_end;
   logic                              flits_request;
@@ -191,12 +178,14 @@ module jj_power_mgr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      phase      <= '0;
-      lane_flits <= 1'b0;
+      phase         <= '0;
+      lane_flits    <= 1'b0;
+      lane_training <= 1'b0;
     end else if (phy_tx_strobe) begin
       phase <= phase + 1'b1;
       if (phase == '0) begin
-        lane_flits <= flits_request;
+        lane_flits    <= flits_request;
+        lane_training <= training;
       end
     end
   end
@@ -215,7 +204,7 @@ module jj_power_mgr
   assign own_live = state != STATE_TRAIN;
   assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
       peer_width <= WIDTH_CODE_BITS'(LANES_CODE);
-  assign peer_mask = width_mask(width_clamp(peer_width));
+  assign peer_mask = LANES'(width_mask(width_clamp(peer_width, LANES), LANES));
   assign train_ready   = peer_ts && peer_width_ok && peer_live == own_live &&
       (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
 
@@ -388,11 +377,13 @@ module jj_power_mgr
 
   logic [LANES-1:0] tx_returning;
   logic [LANES-1:0] rx_returning;
+  logic [LANES-1:0] next_mask;
   logic width_start_ok;
   logic width_tx_keep;
   logic width_rx_keep;
   logic train_fresh;
   logic width_tx_busy;
+  logic width_tx_starting;
   logic width_rx_busy;
   width_e rx_width_next;
   logic start_training;
@@ -427,7 +418,7 @@ module jj_power_mgr
       .tx_switch          (lane.tx_switch),
       .tx_switch_seq      (lane.tx_switch_seq),
       .tx_returning       (tx_returning),
-      .rx_width           (width_clamp(peer_width)),
+      .rx_width           (width_clamp(peer_width, LANES)),
       .rx_width_next      (rx_width_next),
       .rx_switch_arm      (lane.rx_switch_arm),
       .rx_switch          (lane.rx_switch),
@@ -442,6 +433,7 @@ module jj_power_mgr
       .grant_arg          (width_grant_arg),
       .grant_done         (done[SOURCE_WIDTH_GRANT]),
       .tx_busy            (width_tx_busy),
+      .tx_starting        (width_tx_starting),
       .rx_busy            (width_rx_busy),
       .tx_switch_seq_q    (tx_switch_seq),
       .rx_switch_seq_q    (rx_switch_seq),
@@ -452,8 +444,9 @@ module jj_power_mgr
   assign lane.rx_width_next = rx_width_next;
 
   // Leaving lanes of a placed narrowing are no longer watched for lane loss
-  assign watched_lanes = lane.rx_switch_placed ? peer_mask & width_mask(rx_width_next) : peer_mask;
-  assign width_busy = width_tx_busy;
+  assign next_mask = LANES'(width_mask(rx_width_next, LANES));
+  assign watched_lanes = lane.rx_switch_placed ? peer_mask & next_mask : peer_mask;
+  assign width_busy = width_tx_busy || width_tx_starting;
 
   // ==========================================================================
   // Low-power idle
@@ -485,7 +478,7 @@ module jj_power_mgr
       .packer_busy   (packer_busy),
       .tx_wake       (tx_wake),
       .return_pending(return_pending),
-      .width_busy    (width_tx_busy || width_rx_busy),
+      .width_busy    (width_busy || width_rx_busy),
       .retrain_req   (retrain_req),
       .phy_wake_det  (phy_wake_det),
       .wire_flit     (wire_flit),
@@ -610,9 +603,15 @@ module jj_power_mgr
   // Training progress
   // ==========================================================================
 
+  // The far end's first flit is the first one framed after a training word
+  // of this training. Its flits sent before that training are still in the
+  // receive pipeline when the training words reach the decode ahead of it,
+  // and counting one of them would turn the rest of the far training into a
+  // retrain trigger.
   always_ff @(posedge clk) begin
     if (rst || start_training) begin
       peer_ts     <= 1'b0;
+      peer_framed <= 1'b0;
       peer_flits  <= 1'b0;
       sequences   <= '0;
       train_timer <= '0;
@@ -620,12 +619,17 @@ module jj_power_mgr
       if (training && lane.rx_ts_valid) begin
         peer_ts <= 1'b1;
       end
-      if (state != STATE_DISABLED && peer_ts && rx_flit) begin
+      if (peer_ts && rx_ts_framed) begin
+        peer_framed <= 1'b1;
+      end
+      if (state != STATE_DISABLED && peer_framed && rx_flit) begin
         peer_flits <= 1'b1;
       end
+      // An end that joins a retrain can see the far training before its own
+      // first training word, so only sequences sent as training count
       if (!training || !train_ready) begin
         sequences <= '0;
-      end else if (sequence_end && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
+      end else if (sequence_end && lane_training && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
         sequences <= sequences + 1'b1;
       end
       if (!training) begin
@@ -688,14 +692,14 @@ module jj_power_mgr
   logic [LANES-1:0] rx_lanes_next;
   logic             lanes_off;
 
-  assign tx_mask = width_mask(tx_width);
+  assign tx_mask = LANES'(width_mask(tx_width, LANES));
 
   assign lane.tx_width = tx_width;
   assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
   assign lane.tx_live = own_live;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;
-  assign lane.rx_width = width_clamp(peer_width);
+  assign lane.rx_width = width_clamp(peer_width, LANES);
 
   assign lanes_off = state == STATE_DISABLED || state == STATE_SLEEP ||
       (state == STATE_WAKE && !training);
