@@ -13,14 +13,16 @@ module jj_sram_sp_chk #(
     input logic                  sleep
 );
 
-  // The first edge is skipped because flops with synchronous reset still
-  // hold their initial values there. The wrapper has no reset port, so the
-  // flag starts from a declaration value.
+  // The wrapper has no reset port, and its enclosing unit holds it asleep
+  // in reset, so the first sleep arms the checker. A bank that is awake out
+  // of reset is checked from its first sleep on.
   /* verilator lint_off PROCASSINIT */ logic armed = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
-    armed <= 1'b1;
+    if (sleep) begin
+      armed <= 1'b1;
+    end
   end
 
   default clocking @(posedge clk);

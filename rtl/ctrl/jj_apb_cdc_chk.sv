@@ -17,16 +17,32 @@ module jj_apb_cdc_chk (
     input logic ack
 );
 
+  // Each side is armed by its first reset, because flops start from random
+  // values
+  /* verilator lint_off PROCASSINIT */logic apb_reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_off PROCASSINIT */logic core_reset_seen = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_off PROCASSINIT */logic apb_armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_off PROCASSINIT */logic core_armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge apb_clk) begin
-    apb_armed_q <= !apb_rst;
+    if (apb_rst) begin
+      apb_reset_seen <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
-    core_armed_q <= !rst;
+    if (rst) begin
+      core_reset_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge apb_clk) begin
+    apb_armed_q <= apb_reset_seen && !apb_rst;
+  end
+
+  always_ff @(posedge clk) begin
+    core_armed_q <= core_reset_seen && !rst;
   end
 
   // ==========================================================================

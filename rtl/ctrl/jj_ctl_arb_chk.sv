@@ -16,6 +16,16 @@ module jj_ctl_arb_chk #(
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
@@ -24,13 +34,13 @@ module jj_ctl_arb_chk #(
   end
 
   one_done :
-  assert property (disable iff (rst || !armed_q) $onehot0(done));
+  assert property (disable iff (!reset_seen || rst || !armed_q) $onehot0(done));
 
   done_with_stamp :
-  assert property (disable iff (rst || !armed_q) done != '0 |-> req_valid && req_ready);
+  assert property (disable iff (!reset_seen || rst || !armed_q) done != '0 |-> req_valid && req_ready);
 
   stamp_has_source :
-  assert property (disable iff (rst || clear || !armed_q) req_valid && req_ready |-> done != '0);
+  assert property (disable iff (!reset_seen || rst || clear || !armed_q) req_valid && req_ready |-> done != '0);
 
 endmodule
 

@@ -21,6 +21,16 @@ module jj_idle_ctl_chk (
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
@@ -29,19 +39,19 @@ module jj_idle_ctl_chk (
   end
 
   request_after_drain :
-  assert property (disable iff (rst || !armed_q) request_want || ack_want |-> drained && hold_new);
+  assert property (disable iff (!reset_seen || rst || !armed_q) request_want || ack_want |-> drained && hold_new);
 
   no_data_after_drain :
-  assert property (disable iff (rst || !armed_q) drained |-> !flit_sent);
+  assert property (disable iff (!reset_seen || rst || !armed_q) drained |-> !flit_sent);
 
   held_while_agreed :
-  assert property (disable iff (rst || !armed_q) mode == MODE_AGREED |-> hold_new);
+  assert property (disable iff (!reset_seen || rst || !armed_q) mode == MODE_AGREED |-> hold_new);
 
   quiet_only_in_entry :
-  assert property (disable iff (rst || !armed_q) tx_quiet |-> mode == MODE_AGREED);
+  assert property (disable iff (!reset_seen || rst || !armed_q) tx_quiet |-> mode == MODE_AGREED);
 
   sleep_from_entry :
-  assert property (disable iff (rst || !armed_q) sleep |-> entry && tx_quiet);
+  assert property (disable iff (!reset_seen || rst || !armed_q) sleep |-> entry && tx_quiet);
 
 endmodule
 

@@ -33,6 +33,16 @@ module jj_power_mgr_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
@@ -45,56 +55,56 @@ module jj_power_mgr_chk
   // ==========================================================================
 
   request_held :
-  assert property (disable iff (rst || sched_hold || !armed_q) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst || sched_hold || !armed_q) armed_q && $past(
       req_valid && !req_ready && !sched_hold
   ) |-> req_valid && $stable(
       {req_type, req_arg}
   ));
 
   no_request_in_hold :
-  assert property (disable iff (rst || !armed_q) $past(sched_hold) |-> !req_valid);
+  assert property (disable iff (!reset_seen || rst || !armed_q) $past(sched_hold) |-> !req_valid);
 
   // ==========================================================================
   // Link state and lanes
   // ==========================================================================
 
   state_known :
-  assert property (disable iff (rst || !armed_q) !$isunknown(
+  assert property (disable iff (!reset_seen || rst || !armed_q) !$isunknown(
       {state, training, link_down, link_active}
   ));
 
   down_not_active :
-  assert property (disable iff (rst || !armed_q) !(link_down && link_active));
+  assert property (disable iff (!reset_seen || rst || !armed_q) !(link_down && link_active));
 
   training_no_flits :
-  assert property (disable iff (rst || !armed_q) training |-> !tx_flits);
+  assert property (disable iff (!reset_seen || rst || !armed_q) training |-> !tx_flits);
 
   // Outside training only the returning lanes of a widening train
   returning_beside_flits :
-  assert property (disable iff (rst || !armed_q) tx_train != '0 && !training |-> state == 3'd3);
+  assert property (disable iff (!reset_seen || rst || !armed_q) tx_train != '0 && !training |-> state == 3'd3);
 
   // ==========================================================================
   // Idle
   // ==========================================================================
 
   idle_messages_in_null_flits :
-  assert property (disable iff (rst || !armed_q) req_valid && req_ready &&
+  assert property (disable iff (!reset_seen || rst || !armed_q) req_valid && req_ready &&
       (req_type == CTL_IDLE_REQ || req_type == CTL_IDLE_ACK) |=> !flit_sent);
 
   idle_messages_hold_new :
-  assert property (disable iff (rst || !armed_q) req_valid && req_ready &&
+  assert property (disable iff (!reset_seen || rst || !armed_q) req_valid && req_ready &&
       (req_type == CTL_IDLE_REQ || req_type == CTL_IDLE_ACK) |-> hold_new);
 
   datapath_sleep_in_sleep :
-  assert property (disable iff (rst || !armed_q) datapath_sleep == (state == STATE_SLEEP));
+  assert property (disable iff (!reset_seen || rst || !armed_q) datapath_sleep == (state == STATE_SLEEP));
 
   receive_lanes_off_in_sleep :
-  assert property (disable iff (rst || !armed_q) state == STATE_SLEEP && $past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) state == STATE_SLEEP && $past(
       state == STATE_SLEEP
   ) |-> phy_rx_lane_en == '0);
 
   lane_enable_on_slot :
-  assert property (disable iff (rst || !armed_q) armed_q && !$past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) armed_q && !$past(
       phy_tx_strobe
   ) |-> $stable(
       phy_tx_lane_en

@@ -16,6 +16,16 @@ module jj_regs_chk #(
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
@@ -24,10 +34,10 @@ module jj_regs_chk #(
   end
 
   irq_follows_status :
-  assert property (disable iff (rst || !armed_q) armed_q |-> irq == |(int_status & int_enable));
+  assert property (disable iff (!reset_seen || rst || !armed_q) armed_q |-> irq == |(int_status & int_enable));
 
   event_sets_status :
-  assert property (disable iff (rst || !armed_q) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) armed_q && $past(
       !rst
   ) |-> ($past(
       int_event

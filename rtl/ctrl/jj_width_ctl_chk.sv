@@ -28,6 +28,16 @@ module jj_width_ctl_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
@@ -40,45 +50,47 @@ module jj_width_ctl_chk
   // ==========================================================================
 
   tx_arm_dropped_on_retrain :
-  assert property (disable iff (rst || !armed_q) !tx_keep |-> !tx_switch_arm);
+  assert property (disable iff (!reset_seen || rst || !armed_q) !tx_keep |-> !tx_switch_arm);
 
   tx_next_only_when_armed :
-  assert property (disable iff (rst || !armed_q) !tx_busy |-> tx_width_next == tx_width);
+  assert property (disable iff (!reset_seen || rst || !armed_q) !tx_busy |-> tx_width_next == tx_width);
 
   tx_arm_held :
-  assert property (disable iff (rst || !armed_q) $past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) $past(
       tx_switch_arm && !tx_switch
   ) && tx_keep |-> tx_switch_arm && $stable(
       tx_width_next
   ));
 
   tx_switch_when_armed :
-  assert property (disable iff (rst || !armed_q) tx_switch |-> tx_switch_arm || $past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) tx_switch |-> tx_switch_arm || $past(
       tx_switch_arm
   ));
 
   tx_request_in_change :
-  assert property (disable iff (rst || !armed_q) request_want |-> tx_busy);
+  assert property (disable iff (!reset_seen || rst || !armed_q) request_want |-> tx_busy);
 
   returning_idle :
-  assert property (disable iff (rst || !armed_q) !tx_busy |-> tx_returning == '0);
+  assert property (disable iff (!reset_seen || rst || !armed_q) !tx_busy |-> tx_returning == '0);
 
   // ==========================================================================
   // Receive side
   // ==========================================================================
 
   rx_arm_dropped_on_retrain :
-  assert property (disable iff (rst || !armed_q) !rx_keep |-> !rx_switch_arm);
+  assert property (disable iff (!reset_seen || rst || !armed_q) !rx_keep |-> !rx_switch_arm);
 
   rx_grant_dropped_on_retrain :
-  assert property (disable iff (rst || !armed_q) armed_q && $past(!rx_keep) |-> !grant_want);
+  assert property (disable iff (!reset_seen || rst || !armed_q) armed_q && $past(
+      !rx_keep
+  ) |-> !grant_want);
 
   rx_next_only_when_armed :
-  assert property (disable iff (rst || !armed_q) !rx_switch_arm && rx_keep |-> rx_width_next ==
+  assert property (disable iff (!reset_seen || rst || !armed_q) !rx_switch_arm && rx_keep |-> rx_width_next ==
       rx_width);
 
   rx_switch_when_armed :
-  assert property (disable iff (rst || !armed_q) rx_switch |-> rx_switch_arm || $past(
+  assert property (disable iff (!reset_seen || rst || !armed_q) rx_switch |-> rx_switch_arm || $past(
       rx_switch_arm
   ));
 

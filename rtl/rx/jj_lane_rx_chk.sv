@@ -32,7 +32,17 @@ module jj_lane_rx_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!reset_seen || rst);
 
   function automatic int unsigned width_lanes(input width_e code);
     return 1 << code;

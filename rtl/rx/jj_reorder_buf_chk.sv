@@ -12,6 +12,7 @@ module jj_reorder_buf_chk
     parameter int unsigned ADDR_BITS   = 6
 ) (
     input logic                     clk,
+    input logic                     rst,
     input logic                     clear,
     input logic                     valid,
     input logic                     ready,
@@ -38,7 +39,17 @@ module jj_reorder_buf_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (clear);
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!reset_seen || clear);
 
   // Stream handshake
   stream_held :
@@ -108,6 +119,7 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .ADDR_BITS  (ADDR_BITS)
 ) u_jj_reorder_buf_chk (
     .clk         (clk),
+    .rst         (rst),
     .clear       (clear),
     .valid       (stream.valid),
     .ready       (stream.ready),

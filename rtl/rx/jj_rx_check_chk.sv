@@ -8,6 +8,7 @@ module jj_rx_check_chk
     parameter int unsigned DEPTH = 256
 ) (
     input logic                   clk,
+    input logic                   rst,
     input logic                   clear,
     input logic [            2:0] crc_stage_en,
     input logic                   req_valid,
@@ -31,7 +32,17 @@ module jj_rx_check_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (clear);
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!reset_seen || clear);
 
   // CRC stages
   stage_one_follows :
@@ -91,6 +102,7 @@ bind jj_rx_check jj_rx_check_chk #(
     .DEPTH(DEPTH)
 ) u_jj_rx_check_chk (
     .clk              (clk),
+    .rst              (rst),
     .clear            (clear),
     .crc_stage_en     (crc_stage_en),
     .req_valid        (request.req_valid),

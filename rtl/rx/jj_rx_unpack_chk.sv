@@ -25,16 +25,26 @@ module jj_rx_unpack_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Flit handshake
   flit_ready_low_in_reset :
-  assert property ((rst || link_down) |-> !flit_ready);
+  assert property (disable iff (!reset_seen && !rst) (rst || link_down) |-> !flit_ready);
 
   flit_held :
-  assume property (disable iff (rst || link_down) flit_valid && !flit_ready |=> flit_valid);
+  assume property (disable iff (!reset_seen || rst || link_down) flit_valid && !flit_ready |=> flit_valid);
 
   // RX stream handshake
   stream_held :
-  assert property (disable iff (rst) rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
+  assert property (disable iff (!reset_seen || rst) rx_tvalid && !rx_tready |=> rx_tvalid && $stable(
       rx_tdata
   ) && $stable(
       rx_tkeep
@@ -47,35 +57,35 @@ module jj_rx_unpack_chk
   ));
 
   valid_known :
-  assert property (disable iff (rst) !$isunknown(rx_tvalid));
+  assert property (disable iff (!reset_seen || rst) !$isunknown(rx_tvalid));
 
   beat_known :
-  assert property (disable iff (rst) rx_tvalid |-> !$isunknown(
+  assert property (disable iff (!reset_seen || rst) rx_tvalid |-> !$isunknown(
       {rx_tkeep, rx_tsop, rx_tclass, rx_tabort}
   ));
 
   // Beat shape
   abort_empty :
-  assert property (disable iff (rst) rx_tvalid && rx_tabort |-> rx_tkeep == '0 && rx_tsop == '0);
+  assert property (disable iff (!reset_seen || rst) rx_tvalid && rx_tabort |-> rx_tkeep == '0 && rx_tsop == '0);
 
   keep_contiguous :
-  assert property (disable iff (rst) rx_tvalid && !rx_tabort |->
+  assert property (disable iff (!reset_seen || rst) rx_tvalid && !rx_tabort |->
       rx_tkeep != '0 && !rx_tkeep[BEAT_SLOTS-1] && ((rx_tkeep & (rx_tkeep + 1'b1)) == '0));
 
   sop_in_keep :
-  assert property (disable iff (rst) rx_tvalid |-> (rx_tsop & ~rx_tkeep) == '0);
+  assert property (disable iff (!reset_seen || rst) rx_tvalid |-> (rx_tsop & ~rx_tkeep) == '0);
 
   // Credits are reported in the handshake cycle of a beat that starts packets
   delivered_on_handshake :
-  assert property (disable iff (rst) rx_delivered != '0 |->
+  assert property (disable iff (!reset_seen || rst) rx_delivered != '0 |->
       rx_tvalid && rx_tready && !rx_tabort && rx_tsop != '0);
 
   delivered_with_start :
-  assert property (disable iff (rst) rx_tvalid && rx_tready && rx_tsop != '0 |-> rx_delivered != '0);
+  assert property (disable iff (!reset_seen || rst) rx_tvalid && rx_tready && rx_tsop != '0 |-> rx_delivered != '0);
 
   for (genvar s = 0; s < BEAT_SLOTS; s++) begin : g_slot
     class_in_range :
-    assert property (disable iff (rst) rx_tvalid && rx_tsop[s] |->
+    assert property (disable iff (!reset_seen || rst) rx_tvalid && rx_tsop[s] |->
         32'(rx_tclass[2*s+:2]) < CLASSES);
   end
 

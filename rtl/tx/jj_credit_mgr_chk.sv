@@ -25,6 +25,16 @@ module jj_credit_mgr_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // An overrun by the peer is reported, and the bound is not checked until
   // the transaction layer has drained below the total again
   logic overrun_seen;
@@ -65,20 +75,20 @@ module jj_credit_mgr_chk
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     // Transmit credits
     consume_covered :
-    assert property (disable iff (rst) 10'(consume[c]) <= avail[c]);
+    assert property (disable iff (!reset_seen || rst) 10'(consume[c]) <= avail[c]);
 
     avail_bound :
-    assert property (disable iff (rst) avail[c] <= 10'(CREDITS_MAX));
+    assert property (disable iff (!reset_seen || rst) avail[c] <= 10'(CREDITS_MAX));
 
     no_credit_before_grant :
-    assert property (disable iff (rst) !heard[c] |-> avail[c] == '0);
+    assert property (disable iff (!reset_seen || rst) !heard[c] |-> avail[c] == '0);
 
     consume_after_grant :
-    assert property (disable iff (rst) consume[c] != '0 |-> heard[c]);
+    assert property (disable iff (!reset_seen || rst) consume[c] != '0 |-> heard[c]);
 
     // Outside a link-down, credits fall only by what was consumed
     avail_falls_by_consume :
-    assert property (disable iff (rst || link_down) ##1 !$past(
+    assert property (disable iff (!reset_seen || rst || link_down) ##1 !$past(
         link_down
     ) |-> 11'(avail[c]) + 11'($past(
         consume[c]
@@ -88,22 +98,22 @@ module jj_credit_mgr_chk
 
     // Receive credits
     held_bound :
-    assert property (disable iff (rst || link_down || overrun_error || overrun_seen)
+    assert property (disable iff (!reset_seen || rst || link_down || overrun_error || overrun_seen)
         held[c] <= 11'(adv_total[c]));
 
     // A release above the held count plus the delivery of its cycle is an
     // error, and the held count follows both
     release_cut_is_error :
-    assert property (disable iff (rst) release_ok[c] != 12'(release_in[c]) |=> release_error);
+    assert property (disable iff (!reset_seen || rst) release_ok[c] != 12'(release_in[c]) |=> release_error);
 
     held_follows :
-    assert property (disable iff (rst) 12'(held[c]) + 12'(delivered[c]) < 12'(2048) |=>
+    assert property (disable iff (!reset_seen || rst) 12'(held[c]) + 12'(delivered[c]) < 12'(2048) |=>
         12'(held[c]) == $past(
         12'(held[c]) + 12'(delivered[c]) - 12'(release_ok[c])
     ));
 
     returned_follows_release :
-    assert property (disable iff (rst || link_down) ##1 !$past(
+    assert property (disable iff (!reset_seen || rst || link_down) ##1 !$past(
         link_down
     ) |-> returned[c] == $past(
         returned[c]

@@ -60,30 +60,40 @@ module jj_flit_builder_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Source select
   // ==========================================================================
 
   no_transfer_in_reset :
-  assert property (rst || link_down |-> !payload_ready && !new_take && !rep_take);
+  assert property (disable iff (!reset_seen && !rst) rst || link_down |-> !payload_ready && !new_take && !rep_take);
 
   controls_known :
-  assert property (disable iff (rst) !$isunknown(
+  assert property (disable iff (!reset_seen || rst) !$isunknown(
       {payload_valid, payload_ready, new_ok, new_take, rep_valid, rep_take, enc_pop}
   ));
 
   one_source :
-  assert property (disable iff (rst) !(new_take && rep_take));
+  assert property (disable iff (!reset_seen || rst) !(new_take && rep_take));
 
   replay_first :
-  assert property (disable iff (rst) new_take |-> new_ok && !rep_valid);
+  assert property (disable iff (!reset_seen || rst) new_take |-> new_ok && !rep_valid);
 
   replay_taken :
-  assert property (disable iff (rst) !link_down && rep_valid && credit != '0 |-> rep_take);
+  assert property (disable iff (!reset_seen || rst) !link_down && rep_valid && credit != '0 |-> rep_take);
 
   // The packer drops its flit on link-down, so the hold rule pauses there
   payload_held :
-  assert property (disable iff (rst || link_down) armed_q && !$past(
+  assert property (disable iff (!reset_seen || rst || link_down) armed_q && !$past(
       link_down
   ) && $past(
       payload_valid && !payload_ready
@@ -96,31 +106,31 @@ module jj_flit_builder_chk
   // ==========================================================================
 
   credit_in_range :
-  assert property (disable iff (rst) credit <= CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
+  assert property (disable iff (!reset_seen || rst) credit <= CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
 
   issue_with_credit :
-  assert property (disable iff (rst) (new_take || rep_take) |-> credit != '0);
+  assert property (disable iff (!reset_seen || rst) (new_take || rep_take) |-> credit != '0);
 
   pop_with_flit :
-  assert property (disable iff (rst) enc_pop |-> queued_q != '0 || enc_valid);
+  assert property (disable iff (!reset_seen || rst) enc_pop |-> queued_q != '0 || enc_valid);
 
   fifo_bounded :
-  assert property (disable iff (rst) queued_q <= CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
+  assert property (disable iff (!reset_seen || rst) queued_q <= CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
 
   // Every credit is either free, spent on a flit in the pipeline or spent
   // on a flit waiting in the lane FIFO
   credit_conserved :
-  assert property (disable iff (rst || link_down) 32'(credit) + $countones(
+  assert property (disable iff (!reset_seen || rst || link_down) 32'(credit) + $countones(
       issued_q
   ) + 32'(queued_q) == LANE_FIFO_DEPTH);
 
   // Link-down: nothing leaves, lane transmit returns no credit, and the
   // full count is back for the first cycle after it
   link_down_quiet :
-  assert property (disable iff (rst) link_down |-> !enc_valid && !enc_pop);
+  assert property (disable iff (!reset_seen || rst) link_down |-> !enc_valid && !enc_pop);
 
   credits_restored :
-  assert property (disable iff (rst) $past(
+  assert property (disable iff (!reset_seen || rst) $past(
       link_down
   ) |-> credit == CREDIT_COUNT_BITS'(LANE_FIFO_DEPTH));
 
@@ -131,16 +141,16 @@ module jj_flit_builder_chk
   // enabled only in the cycle it takes that flit.
 
   fixed_latency :
-  assert property (disable iff (rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
+  assert property (disable iff (!reset_seen || rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
       enc_valid == issued_q[PIPE_CYCLES-1]);
 
   stage_enables :
-  assert property (disable iff (rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
+  assert property (disable iff (!reset_seen || rst || link_down) settled_q == 3'(PIPE_CYCLES) |->
       {rs_en, crc_stage_en} == issued_q[PIPE_CYCLES-2:0]);
 
   // The first CRC stage clock opens on the register of the take
   crc_gate_registered :
-  assert property (disable iff (rst) armed_q |-> crc_open == $past(
+  assert property (disable iff (!reset_seen || rst) armed_q |-> crc_open == $past(
       !rst && !link_down && (new_take || rep_take)
   ));
 

@@ -87,6 +87,16 @@ module jj_msg_sched_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
@@ -95,37 +105,41 @@ module jj_msg_sched_chk
   assert property (rst |-> !req_ready && !ctl_ready && credit_sent == '0);
 
   stamp_known :
-  assert property (disable iff (rst) !$isunknown({stamp_ack, stamp_msg, req_ready, ctl_ready}));
+  assert property (disable iff (!reset_seen || rst) !$isunknown(
+      {stamp_ack, stamp_msg, req_ready, ctl_ready}
+  ));
 
   retry_ready_with_valid :
-  assert property (disable iff (rst) req_ready |-> req_valid);
+  assert property (disable iff (!reset_seen || rst) req_ready |-> req_valid);
 
   control_ready_with_valid :
-  assert property (disable iff (rst) ctl_ready |-> ctl_valid);
+  assert property (disable iff (!reset_seen || rst) ctl_ready |-> ctl_valid);
 
   retry_request_held :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       req_valid && !req_ready
   ) |-> req_valid && $stable(
       {req_go_back, req_seq}
   ));
 
   control_request_held :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       ctl_valid && !ctl_ready
   ) |-> ctl_valid && $stable(
       {ctl_type, ctl_arg}
   ));
 
   credit_sent_on_take :
-  assert property (disable iff (rst) credit_sent != '0 |-> take && $onehot(credit_sent));
+  assert property (disable iff (!reset_seen || rst) credit_sent != '0 |-> take && $onehot(
+      credit_sent
+  ));
 
   // ==========================================================================
   // Credit rotation and burst
   // ==========================================================================
 
   credit_class_valid :
-  assert property (disable iff (rst) take && msg_is_credit(
+  assert property (disable iff (!reset_seen || rst) take && msg_is_credit(
       stamp_msg
   ) |-> 3'(msg_credit_class(
       stamp_msg
@@ -133,12 +147,12 @@ module jj_msg_sched_chk
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_rotation
     rotation_bound :
-    assert property (disable iff (rst) counted_take && gap_q[cls] == GAP_BITS'(ROTATION - 1) |->
+    assert property (disable iff (!reset_seen || rst) counted_take && gap_q[cls] == GAP_BITS'(ROTATION - 1) |->
         stamped[cls]);
   end
 
   burst_every_class :
-  assert property (disable iff (rst) counted_take && burst_left_q != '0 |-> msg_is_credit(
+  assert property (disable iff (!reset_seen || rst) counted_take && burst_left_q != '0 |-> msg_is_credit(
       stamp_msg
   ) && (stamped & burst_seen_q) == '0);
 
@@ -165,65 +179,69 @@ module jj_msg_sched_chk
   end
 
   no_switch_request :
-  assert property (disable iff (rst) ctl_valid |-> ctl_type != 4'(CTL_WIDTH_SWITCH));
+  assert property (disable iff (!reset_seen || rst) ctl_valid |-> ctl_type != 4'(CTL_WIDTH_SWITCH));
 
   countdown_header :
-  assert property (disable iff (rst) count != '0 |-> stamp_msg == msg_control(
+  assert property (disable iff (!reset_seen || rst) count != '0 |-> stamp_msg == msg_control(
       CTL_WIDTH_SWITCH, count
   ) || msg_is_retry(
       stamp_msg
   ));
 
   countdown_start_aligned :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       count == '0
   ) && count != '0 |-> count == COUNT_BITS'(SWITCH_COUNT_START) && $past(
       switch_arm && take && aligned && !switch_flit
   ));
 
   countdown_steps :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       switch_arm && count != '0 && take
   ) |-> count == $past(
       count
   ) - COUNT_BITS'(1));
 
   countdown_holds :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       switch_arm && count != '0 && !take
   ) |-> count == $past(
       count
   ));
 
   countdown_abandoned :
-  assert property (disable iff (rst) armed_q && $past(!switch_arm) |-> count == '0 && !switch_flit);
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
+      !switch_arm
+  ) |-> count == '0 && !switch_flit);
 
   // The take after count 1 is the switch flit, and one change has one
   countdown_completes :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       switch_arm && take && count == COUNT_BITS'(1)
   ) |-> switch_flit);
 
   switch_flit_after_countdown :
-  assert property (disable iff (rst) armed_q && !$past(
+  assert property (disable iff (!reset_seen || rst) armed_q && !$past(
       switch_flit
   ) && switch_flit |-> $past(
       take && count == COUNT_BITS'(1)
   ));
 
   switch_flit_held :
-  assert property (disable iff (rst) armed_q && $past(
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
       switch_arm && switch_flit && !take
   ) |-> switch_flit);
 
   switch_flit_once :
-  assert property (disable iff (rst) armed_q && $past(switch_flit && take) |-> !switch_flit);
+  assert property (disable iff (!reset_seen || rst) armed_q && $past(
+      switch_flit && take
+  ) |-> !switch_flit);
 
   one_countdown_per_arm :
-  assert property (disable iff (rst) switched_q |-> count == '0 && !switch_flit);
+  assert property (disable iff (!reset_seen || rst) switched_q |-> count == '0 && !switch_flit);
 
   one_retry_in_countdown :
-  assert property (disable iff (rst) take && count != '0 && msg_is_retry(
+  assert property (disable iff (!reset_seen || rst) take && count != '0 && msg_is_retry(
       stamp_msg
   ) |-> !count_retry_q);
 

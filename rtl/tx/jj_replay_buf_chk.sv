@@ -23,6 +23,16 @@ module jj_replay_buf_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Builder port
   // ==========================================================================
@@ -31,15 +41,15 @@ module jj_replay_buf_chk
   assert property (rst |-> !new_ok && !rep_valid);
 
   new_take_with_ok :
-  assert property (disable iff (rst) new_take |-> new_ok);
+  assert property (disable iff (!reset_seen || rst) new_take |-> new_ok);
 
   rep_take_with_valid :
-  assert property (disable iff (rst) rep_take |-> rep_valid);
+  assert property (disable iff (!reset_seen || rst) rep_take |-> rep_valid);
 
   // The payload comes straight from a bank read port, so a stray access or
   // a sleep of that bank shows up here as a changed payload
   rep_payload_held :
-  assert property (disable iff (rst)
+  assert property (disable iff (!reset_seen || rst)
       rep_valid && !rep_take |=> rst || link_down ||
       (rep_valid && $stable(
       rep_seq
@@ -52,10 +62,10 @@ module jj_replay_buf_chk
   // ==========================================================================
 
   access_awake :
-  assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_en & bank_sleep) == '0);
 
   two_accesses_at_most :
-  assert property (disable iff (rst) $countones(bank_en) <= 2);
+  assert property (disable iff (!reset_seen || rst) $countones(bank_en) <= 2);
 
 endmodule
 

@@ -49,6 +49,16 @@ module jj_retry_ctrl_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Queue contents
   // ==========================================================================
@@ -74,7 +84,7 @@ module jj_retry_ctrl_chk
 
   // U moves only to one above an accepted cumulative ACK, never past N
   freed_by_ack :
-  assert property (disable iff (rst) oldest_seq != $past(
+  assert property (disable iff (!reset_seen || rst) oldest_seq != $past(
       oldest_seq
   ) |-> $past(
       rst || link_down
@@ -89,29 +99,29 @@ module jj_retry_ctrl_chk
   )));
 
   window_bound :
-  assert property (disable iff (rst) 32'(in_flight) <= DEPTH);
+  assert property (disable iff (!reset_seen || rst) 32'(in_flight) <= DEPTH);
 
   in_flight_span :
-  assert property (disable iff (rst) in_flight == seq_diff(next_seq, oldest_seq));
+  assert property (disable iff (!reset_seen || rst) in_flight == seq_diff(next_seq, oldest_seq));
 
   new_within_window :
-  assert property (disable iff (rst) write_issue |-> in_flight < window_size);
+  assert property (disable iff (!reset_seen || rst) write_issue |-> in_flight < window_size);
 
   // ==========================================================================
   // Builder handshakes
   // ==========================================================================
 
   new_take_allowed :
-  assert property (disable iff (rst) new_take |-> new_ok);
+  assert property (disable iff (!reset_seen || rst) new_take |-> new_ok);
 
   rep_take_allowed :
-  assert property (disable iff (rst) rep_take |-> rep_valid);
+  assert property (disable iff (!reset_seen || rst) rep_take |-> rep_valid);
 
   replay_before_new :
-  assert property (disable iff (rst) new_ok |-> !rep_valid);
+  assert property (disable iff (!reset_seen || rst) new_ok |-> !rep_valid);
 
   rep_held :
-  assert property (disable iff (rst)
+  assert property (disable iff (!reset_seen || rst)
       rep_valid && !rep_take |=> rst || link_down || (rep_valid && $stable(
       rep_seq
   )));
@@ -121,10 +131,12 @@ module jj_retry_ctrl_chk
   // ==========================================================================
 
   read_live :
-  assert property (disable iff (rst) read_issue |-> seq_diff(read_seq, oldest_seq) < in_flight);
+  assert property (disable iff (!reset_seen || rst) read_issue |-> seq_diff(
+      read_seq, oldest_seq
+  ) < in_flight);
 
   walk_bounds :
-  assert property (disable iff (rst) walk_active |-> seq_diff(
+  assert property (disable iff (!reset_seen || rst) walk_active |-> seq_diff(
       walk_seq, oldest_seq
   ) < seq_diff(
       walk_end, oldest_seq
@@ -133,13 +145,13 @@ module jj_retry_ctrl_chk
   ) <= in_flight);
 
   bank_collision_free :
-  assert property (disable iff (rst) write_issue && read_issue |-> write_bank != read_bank);
+  assert property (disable iff (!reset_seen || rst) write_issue && read_issue |-> write_bank != read_bank);
 
   access_awake :
-  assert property (disable iff (rst) (bank_en & ~bank_ready) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_en & ~bank_ready) == '0);
 
   access_not_asleep :
-  assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_en & bank_sleep) == '0);
 
   // Banks of live entries and of the offered replay
   logic [BANKS-1:0] holding;
@@ -157,27 +169,29 @@ module jj_retry_ctrl_chk
   end
 
   no_sleep_with_entry :
-  assert property (disable iff (rst) (bank_sleep & holding) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_sleep & holding) == '0);
 
   asleep_after_sleep_all :
-  assert property (disable iff (rst) sleep_all |=> bank_sleep == '1 && !new_ok);
+  assert property (disable iff (!reset_seen || rst) sleep_all |=> bank_sleep == '1 && !new_ok);
 
   // ==========================================================================
   // Selective queue
   // ==========================================================================
 
   queue_bound :
-  assert property (disable iff (rst) 32'(queue_count) <= QUEUE_DEPTH);
+  assert property (disable iff (!reset_seen || rst) 32'(queue_count) <= QUEUE_DEPTH);
 
   queue_merged :
-  assert property (disable iff (rst) queue_unique);
+  assert property (disable iff (!reset_seen || rst) queue_unique);
 
   // ==========================================================================
   // Known outputs
   // ==========================================================================
 
   outputs_known :
-  assert property (disable iff (rst) !$isunknown({new_ok, rep_valid, bank_en, bank_sleep}));
+  assert property (disable iff (!reset_seen || rst) !$isunknown(
+      {new_ok, rep_valid, bank_en, bank_sleep}
+  ));
 
 endmodule
 

@@ -40,12 +40,22 @@ module jj_tx_packer_chk
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Transaction-layer stream rules
   keep_contiguous :
-  assume property (disable iff (rst) tx_tvalid |-> ((tx_tkeep & (tx_tkeep + 1'b1)) == '0));
+  assume property (disable iff (!reset_seen || rst) tx_tvalid |-> ((tx_tkeep & (tx_tkeep + 1'b1)) == '0));
 
   stream_held :
-  assume property (disable iff (rst) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+  assume property (disable iff (!reset_seen || rst) tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
       tx_tdata
   ) && $stable(
       tx_tkeep
@@ -58,69 +68,71 @@ module jj_tx_packer_chk
   assert property (rst |-> !tx_tready);
 
   ready_low_link_down :
-  assert property ((link_down || !link_active) |-> !tx_tready);
+  assert property (disable iff (!reset_seen && !rst) (link_down || !link_active) |-> !tx_tready);
 
   ready_low_fatal :
-  assert property (disable iff (rst) fatal |-> !tx_tready);
+  assert property (disable iff (!reset_seen || rst) fatal |-> !tx_tready);
 
   // Payload handshake
   payload_held :
-  assert property (disable iff (rst || link_down) out_valid && !out_ready |=> out_valid && $stable(
+  assert property (disable iff (!reset_seen || rst || link_down) out_valid && !out_ready |=> out_valid && $stable(
       out_payload
   ));
 
   payload_known :
-  assert property (disable iff (rst) out_valid |-> !$isunknown(out_payload[DESC_BITS-1:0]));
+  assert property (disable iff (!reset_seen || rst) out_valid |-> !$isunknown(
+      out_payload[DESC_BITS-1:0]
+  ));
 
   emit_with_room :
-  assert property (disable iff (rst || link_down) emit |-> !out_valid || out_ready);
+  assert property (disable iff (!reset_seen || rst || link_down) emit |-> !out_valid || out_ready);
 
   // Slot FIFO
   fifo_bound :
-  assert property (disable iff (rst) count <= 7'd64);
+  assert property (disable iff (!reset_seen || rst) count <= 7'd64);
 
   write_within_room :
-  assert property (disable iff (rst) write |-> room && write_count <= 5'd16);
+  assert property (disable iff (!reset_seen || rst) write |-> room && write_count <= 5'd16);
 
   commit_after_write :
-  assert property (disable iff (rst || link_down) commit |-> $past(
+  assert property (disable iff (!reset_seen || rst || link_down) commit |-> $past(
       write
   ) && commit_count == $past(
       write_count
   ));
 
   count_update :
-  assert property (disable iff (rst || link_down) 1'b1 |=> count == $past(
+  assert property (disable iff (!reset_seen || rst || link_down) 1'b1 |=> count == $past(
       count + (commit ? 7'(commit_count) : 7'd0) - 7'(pop_count)
   ));
 
   pop_within_fifo :
-  assert property (disable iff (rst) 7'(pop_count) <= count);
+  assert property (disable iff (!reset_seen || rst) 7'(pop_count) <= count);
 
   pop_only_at_emit :
-  assert property (disable iff (rst) (pop_count != '0) == emit);
+  assert property (disable iff (!reset_seen || rst) (pop_count != '0) == emit);
 
   // Start queue, at most one start in every four FIFO slots
   queue_bound :
-  assert property (disable iff (rst) 7'(queue_count) * 7'd4 <= count + 7'd3);
+  assert property (disable iff (!reset_seen || rst) 7'(queue_count) * 7'd4 <= count + 7'd3);
 
   // A flit closes early only after a complete packet
   early_close_complete :
-  assert property (disable iff (rst) emit && pop_count != 4'd15 |-> blocked || (7'(
+  assert property (disable iff (!reset_seen || rst) emit && pop_count != 4'd15 |-> blocked || (7'(
       pop_count
   ) == count && boundary));
 
   // Held slots
   held_covers_fifo :
-  assert property (disable iff (rst) (count != '0 || out_valid || beat_held) |-> slots_held);
+  assert property (disable iff (!reset_seen || rst) (count != '0 || out_valid || beat_held) |-> slots_held);
 
   held_only_with_slots :
-  assert property (disable iff (rst) slots_held |-> count != '0 || out_valid || beat_held);
+  assert property (disable iff (!reset_seen || rst) slots_held |-> count != '0 || out_valid || beat_held);
 
   // Credits never go negative
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     consume_covered :
-    assert property (disable iff (rst) 10'(consume[c]) <= avail[c]);
+    assert property (disable iff (!reset_seen || rst) 10'(consume[c]) <= avail[c]);
   end
 
 endmodule
