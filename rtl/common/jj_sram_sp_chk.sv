@@ -13,16 +13,14 @@ module jj_sram_sp_chk #(
     input logic                  sleep
 );
 
-  // The wrapper has no reset port, and its enclosing unit holds it asleep
-  // in reset, so the first sleep arms the checker. A bank that is awake out
-  // of reset is checked from its first sleep on.
+  // The first edge is skipped because flops with synchronous reset still
+  // hold their initial values there. The wrapper has no reset port, so the
+  // flag starts from a declaration value.
   /* verilator lint_off PROCASSINIT */ logic armed = 1'b0;  // Checker flag, never synthesized
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
-    if (sleep) begin
-      armed <= 1'b1;
-    end
+    armed <= 1'b1;
   end
 
   default clocking @(posedge clk);

@@ -34,10 +34,7 @@ def drive(dut, en=0, we=0, addr=0, wdata=0, sleep=0):
 
 
 async def start(dut):
-    """Clock and one cycle asleep, which arms the checker."""
-    drive(dut, sleep=1)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    await FallingEdge(dut.clk)
     drive(dut)
     await FallingEdge(dut.clk)
 

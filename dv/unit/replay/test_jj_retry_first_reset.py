@@ -1,5 +1,5 @@
 # ============================================================================
-# test_jj_replay_first_reset.py : Clocks before the first reset, checkers quiet
+# test_jj_retry_first_reset.py : Clocks before the first reset, checkers quiet
 # ============================================================================
 
 import random
@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 
 from replay_bench import Bench
 from runner import run
-from test_jj_replay_buf import DEPTHS, SOURCES
+from test_jj_retry_ctrl import DEPTHS, SOURCES
 
 EARLY_CYCLES = 200
 
@@ -31,13 +31,13 @@ async def clock_before_reset(dut):
         dut.sleep_all.value = int(rng.random() < 0.1)
         dut.peer_depth.value = rng.randrange(3)
         dut.peer_valid.value = rng.getrandbits(1)
-        dut.peer_hdr.value = rng.getrandbits(32)
+        dut.peer_ack.value = rng.getrandbits(len(dut.peer_ack))
+        dut.peer_msg.value = rng.getrandbits(len(dut.peer_msg))
         dut.new_take.value = rng.getrandbits(1)
         dut.rep_take.value = rng.getrandbits(1)
-        dut.new_payload.value = rng.getrandbits(len(dut.new_payload))
 
     # Ordinary traffic after the first reset, checked against the model
-    bench = Bench(dut, payload=True, seed=42)
+    bench = Bench(dut, seed=42)
     await bench.reset(2)
     bench.peer.advance_rate = 0.3
     bench.peer.selective_rate = 0.1
@@ -50,10 +50,10 @@ async def clock_before_reset(dut):
 
 
 @pytest.mark.parametrize("depth", DEPTHS)
-def test_jj_replay_first_reset(depth):
+def test_jj_retry_first_reset(depth):
     run(
-        "tb_jj_replay_buf",
-        "test_jj_replay_first_reset",
+        "jj_retry_ctrl",
+        "test_jj_retry_first_reset",
         sources=SOURCES,
         parameters={"DEPTH": depth},
         testcase="clock_before_reset",
