@@ -21,7 +21,7 @@ LINT_RUNS := $(BUILDS)
 ELAB_RUNS := $(ELAB_BUILDS)
 endif
 
-.PHONY: lint elab test mutants long measure tables regs format model synth pnr
+.PHONY: lint elab test mutants long measure tables regs format model synth pnr formal
 
 # ============================================================================
 # Checks run by CI
@@ -47,6 +47,14 @@ mutants:
 # ============================================================================
 # Other targets
 # ============================================================================
+
+# SymbiYosys proofs of dv/formal, FORMAL_JOBS at a time, each with its own
+# time limit. An undecided or timed-out proof fails.
+FORMAL_JOBS  ?= 2
+FORMAL_LIMIT ?= 900
+
+formal:
+	TMPDIR=/tmp python3 scripts/formal.py -j $(FORMAL_JOBS) --limit $(FORMAL_LIMIT) --build $(BUILD_DIR)
 
 tables:
 	python3 scripts/gen_tables.py

@@ -4,14 +4,16 @@
 
 module jj_crc_pipe_chk
   import jj_pkg::*;
+  import jj_tables_pkg::*;
 (
-    input logic       clk,
-    input logic       rst,
-    input logic       in_valid,
-    input logic [2:0] stage_en,
-    input logic [2:0] stage_open,
-    input logic       out_valid,
-    input crc_t       out_crc
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     in_valid,
+    input logic [CRC_SPAN_BITS-1:0] in_span,
+    input logic [              2:0] stage_en,
+    input logic [              2:0] stage_open,
+    input logic                     out_valid,
+    input crc_t                     out_crc
 );
 
   // Set one cycle after reset, so $past never looks into reset
@@ -62,7 +64,15 @@ module jj_crc_pipe_chk
   gate_enable_registered :
   assert property (armed_q |-> stage_open[2:1] == $past(stage_en[1:0]));
 
-  // Result
+  // Result, three cycles after its span. The row table is proved against
+  // the bitwise CRC-64 by make formal.
+  crc_t span_crc;
+
+  assign span_crc = CRC_ZERO ^ crc_linear(in_span);
+
+  crc_matches :
+  assert property (out_valid |-> out_crc == $past(span_crc, 3));
+
   crc_known :
   assert property (out_valid |-> !$isunknown(out_crc));
 
@@ -72,6 +82,7 @@ bind jj_crc_pipe jj_crc_pipe_chk u_jj_crc_pipe_chk (
     .clk       (clk),
     .rst       (rst),
     .in_valid  (in_valid),
+    .in_span   (in_span),
     .stage_en  (stage_en),
     .stage_open(stage_open),
     .out_valid (out_valid),

@@ -2,7 +2,9 @@
 // jj_apb_cdc_chk.sv : APB handshake and crossing assertions
 // ============================================================================
 
-module jj_apb_cdc_chk (
+module jj_apb_cdc_chk
+  import jj_regs_pkg::*;
+(
     input logic apb_clk,
     input logic apb_rst,
     input logic core_rst_apb,
@@ -14,7 +16,17 @@ module jj_apb_cdc_chk (
     input logic clk,
     input logic rst,
     input logic acc_valid,
-    input logic ack
+    input logic ack,
+
+    input logic                     pslverr,
+    input logic                     pwrite,
+    input logic [REG_ADDR_BITS-1:0] paddr,
+    input logic [             31:0] pwdata,
+    input logic [             31:0] prdata,
+    input logic                     acc_write,
+    input logic [REG_ADDR_BITS-1:0] acc_addr,
+    input logic [             31:0] acc_wdata,
+    input logic [             31:0] acc_rdata
 );
 
   // Each side is armed by its first reset, because flops start from random
@@ -85,6 +97,47 @@ module jj_apb_cdc_chk (
   no_access_in_reset :
   assert property (@(posedge clk) core_armed_q && rst |-> !acc_valid);
 
+  // ==========================================================================
+  // Transfers against core accesses
+  // ==========================================================================
+  // Each transfer that completes without error made exactly one core
+  // access, with the fields of the transfer, and returns the read data of
+  // that access. The access count runs from the first core reset on, and
+  // the transfer count takes it over at every reset and every error.
+
+  logic [ 1:0] accesses;
+  logic [ 1:0] completions;
+  logic [31:0] read_data;
+
+  always_ff @(posedge clk) begin
+    if (!core_reset_seen) begin
+      accesses <= '0;
+    end else if (acc_valid) begin
+      accesses  <= accesses + 1'b1;
+      read_data <= acc_rdata;
+    end
+  end
+
+  always_ff @(posedge apb_clk) begin
+    if (apb_rst || core_rst_apb || (pready && pslverr)) begin
+      completions <= accesses;
+    end else if (pready && !pslverr) begin
+      completions <= completions + 1'b1;
+    end
+  end
+
+  one_access_per_transfer :
+  assert property (@(posedge apb_clk) disable iff (apb_rst || core_rst_apb || !apb_armed_q)
+      pready && !pslverr |-> accesses == completions + 2'd1);
+
+  read_data_returned :
+  assert property (@(posedge apb_clk) disable iff (apb_rst || core_rst_apb || !apb_armed_q)
+      pready && !pslverr && !pwrite |-> prdata == read_data);
+
+  access_fields :
+  assert property (@(posedge clk) disable iff (rst || !core_armed_q)
+      acc_valid |-> acc_write == pwrite && acc_addr == paddr && acc_wdata == pwdata);
+
 endmodule
 
 bind jj_apb_cdc jj_apb_cdc_chk u_jj_apb_cdc_chk (
@@ -99,5 +152,14 @@ bind jj_apb_cdc jj_apb_cdc_chk u_jj_apb_cdc_chk (
     .clk         (clk),
     .rst         (rst),
     .acc_valid   (acc_valid),
-    .ack         (ack)
+    .ack         (ack),
+    .pslverr     (pslverr),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .prdata      (prdata),
+    .acc_write   (acc_write),
+    .acc_addr    (acc_addr),
+    .acc_wdata   (acc_wdata),
+    .acc_rdata   (acc_rdata)
 );

@@ -5,19 +5,21 @@
 module jj_fec_dec_chk
   import jj_pkg::*;
 (
-    input logic       clk,
-    input logic       rst,
-    input logic       rx_valid,
-    input logic       dec_valid,
-    input logic       dec_null,
-    input hdr_t       dec_hdr,
-    input logic [1:0] corrected,
-    input logic       uncorrectable,
-    input logic [1:0] stage_en,
-    input logic [1:0] corrected_event,
-    input logic       uncorrectable_event,
-    input logic       correct_open,
-    input logic       crc_take
+    input logic        clk,
+    input logic        rst,
+    input logic        rx_valid,
+    input flit_t       rx_flit,
+    input flit_t       dec_flit,
+    input logic        dec_valid,
+    input logic        dec_null,
+    input hdr_t        dec_hdr,
+    input logic  [1:0] corrected,
+    input logic        uncorrectable,
+    input logic  [1:0] stage_en,
+    input logic  [1:0] corrected_event,
+    input logic        uncorrectable_event,
+    input logic        correct_open,
+    input logic        crc_take
 );
 
   localparam int unsigned PIPE_CYCLES = 2;
@@ -98,6 +100,52 @@ module jj_fec_dec_chk
   events_match :
   assert property (corrected_event == corrected && uncorrectable_event == uncorrectable);
 
+  // Outcome of each codeword from the syndromes of the flit two cycles
+  // earlier, as the syndrome table of the Interface Specification, section
+  // 3.5, defines it. The header of a clean null is not compared.
+  flit_t       flit_q               [PIPE_CYCLES];
+  syn_t        arrived_syndromes;
+  logic  [1:0] expect_corrected;
+  logic        expect_uncorrectable;
+  flit_t       expect_flit;
+
+  always_ff @(posedge clk) begin
+    flit_q[0] <= rx_flit;
+    flit_q[1] <= flit_q[0];
+  end
+
+  always_comb begin
+    arrived_syndromes = rs_syndromes(flit_q[PIPE_CYCLES-1]);
+    expect_corrected = '0;
+    expect_uncorrectable = 1'b0;
+    expect_flit = flit_q[PIPE_CYCLES-1];
+    for (int word = 0; word < 2; word++) begin
+      logic [7:0] s0;
+      logic [7:0] s1;
+      logic [8:0] distance;
+      s0 = arrived_syndromes[16*word+:8];
+      s1 = arrived_syndromes[16*word+8+:8];
+      distance = 9'(gf_log(s1)) - 9'(gf_log(s0));
+      if (gf_log(s1) < gf_log(s0)) begin
+        distance = distance + 9'd255;
+      end
+      if (s0 != 8'd0 && s1 != 8'd0 && distance <= 9'd127) begin
+        expect_corrected[word] = 1'b1;
+        expect_flit[8*(word+2*(127-32'(distance)))+:8] ^= s0;
+      end else if (s0 != 8'd0 || s1 != 8'd0) begin
+        expect_uncorrectable = 1'b1;
+      end
+    end
+  end
+
+  outcome_flags :
+  assert property (settled_q == 2'(PIPE_CYCLES) && dec_valid && !dec_null |->
+      corrected == expect_corrected && uncorrectable == expect_uncorrectable);
+
+  outcome_flit :
+  assert property (settled_q == 2'(PIPE_CYCLES) && dec_valid && !dec_null && !uncorrectable |->
+      dec_flit == expect_flit);
+
   header_known :
   assert property (dec_valid |-> !$isunknown(dec_hdr));
 
@@ -107,6 +155,8 @@ bind jj_fec_dec jj_fec_dec_chk u_jj_fec_dec_chk (
     .clk                (clk),
     .rst                (rst),
     .rx_valid           (rx.valid),
+    .rx_flit            (rx.flit),
+    .dec_flit           (dec.flit),
     .dec_valid          (dec.valid),
     .dec_null           (dec.null_flit),
     .dec_hdr            (dec.flit[HDR_BITS-1:0]),

@@ -19,7 +19,9 @@ module jj_credit_mgr_chk
     input logic [CLASSES-1:0][            6:0] release_in,
     input logic                                release_error,
     input logic [CLASSES-1:0][CREDIT_BITS-1:0] returned,
-    input logic                                overrun_error
+    input logic                                overrun_error,
+    input logic                                peer_valid,
+    input msg_t                                peer_msg
 );
 
   default clocking @(posedge clk);
@@ -72,8 +74,58 @@ module jj_credit_mgr_chk
     end
   end
 
+  // Limit and consumed count of the transmitter, cumulative and wrapping,
+  // kept from the CREDIT messages as the Interface Specification, section
+  // 4.4, defines them
+  typedef logic [15:0] count_t;
+
+  count_t [CLASSES-1:0]      limit;
+  count_t [CLASSES-1:0]      consumed;
+  logic   [CLASSES-1:0][7:0] last_value;
+  logic   [CLASSES-1:0]      granted;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_limit
+    logic   credit_in;
+    count_t return_add;
+
+    assign credit_in = peer_valid && !link_down && msg_is_credit(
+        peer_msg
+    ) && msg_credit_class(
+        peer_msg
+    ) == 2'(c);
+    assign return_add = count_t'(8'(msg_arg8(peer_msg) - last_value[c])) << 2;
+
+    always_ff @(posedge clk) begin
+      if (rst || link_down) begin
+        limit[c]      <= '0;
+        consumed[c]   <= '0;
+        last_value[c] <= '0;
+        granted[c]    <= 1'b0;
+      end else begin
+        consumed[c] <= consumed[c] + count_t'(consume[c]);
+        if (credit_in) begin
+          last_value[c] <= msg_arg8(peer_msg);
+          granted[c]    <= 1'b1;
+          if (!granted[c]) begin
+            limit[c] <= count_t'(msg_arg8(peer_msg)) << 2;
+          end else if (limit[c] - consumed[c] + return_add <= count_t'(CREDITS_MAX)) begin
+            limit[c] <= limit[c] + return_add;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     // Transmit credits
+    avail_is_limit_less_consumed :
+    assert property (disable iff (!reset_seen || rst)
+        avail[c] == CREDIT_BITS'(limit[c] - consumed[c]));
+
+    consumed_within_limit :
+    assert property (disable iff (!reset_seen || rst)
+        limit[c] - consumed[c] <= count_t'(CREDITS_MAX));
+
     consume_covered :
     assert property (disable iff (!reset_seen || rst) 10'(consume[c]) <= avail[c]);
 
@@ -139,5 +191,7 @@ bind jj_credit_mgr jj_credit_mgr_chk #(
     .release_in   (rx_release),
     .release_error(release_error),
     .returned     (returned),
-    .overrun_error(overrun_error)
+    .overrun_error(overrun_error),
+    .peer_valid   (peer.valid),
+    .peer_msg     (peer.hdr.msg)
 );

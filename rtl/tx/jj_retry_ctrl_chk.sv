@@ -43,7 +43,10 @@ module jj_retry_ctrl_chk
     input seq_t                  walk_end,
     input seq_t                  queue_seq  [QUEUE_DEPTH],
     input logic [QUEUE_BITS-1:0] queue_head,
-    input logic [  QUEUE_BITS:0] queue_count
+    input logic [  QUEUE_BITS:0] queue_count,
+
+    input logic restart,
+    input seq_t oldest_after
 );
 
   default clocking @(posedge clk);
@@ -188,6 +191,59 @@ module jj_retry_ctrl_chk
   // Known outputs
   // ==========================================================================
 
+  // ==========================================================================
+  // Go-back coverage
+  // ==========================================================================
+  // Every entry between U and N at a go-back or retrain is owed a resend
+  // until it is read for replay or acknowledged, and an owed entry must lie
+  // ahead of the walk. The window never exceeds DEPTH, so slot k tracks the
+  // live entry whose sequence number is k modulo DEPTH.
+
+  localparam int unsigned WINDOW_BITS = $clog2(DEPTH);
+
+  typedef logic [WINDOW_BITS-1:0] window_slot_t;
+
+  function automatic seq_t slot_entry(input seq_t base, input seq_t slot);
+    return base + seq_t'(window_slot_t'(slot - base));
+  endfunction
+
+  logic [DEPTH-1:0] owed;
+  logic             owed_ahead;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      seq_t entry;
+      logic live_after;
+      entry      = slot_entry(oldest_after, seq_t'(slot));
+      live_after = seq_diff(entry, oldest_after) < seq_diff(next_seq, oldest_after);
+      if (rst || link_down) begin
+        owed[slot] <= 1'b0;
+      end else if (restart) begin
+        owed[slot] <= live_after;
+      end else if (!live_after || (read_issue && read_seq == entry)) begin
+        owed[slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_ahead = 1'b1;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      seq_t entry;
+      entry = slot_entry(oldest_seq, seq_t'(slot));
+      if (owed[slot] && !(walk_active && seq_diff(
+              entry, walk_seq
+          ) < seq_diff(
+              walk_end, walk_seq
+          ))) begin
+        owed_ahead = 1'b0;
+      end
+    end
+  end
+
+  go_back_reaches_owed :
+  assert property (disable iff (!reset_seen || rst) owed_ahead);
+
   outputs_known :
   assert property (disable iff (!reset_seen || rst) !$isunknown(
       {new_ok, rep_valid, bank_en, bank_sleep}
@@ -230,5 +286,7 @@ bind jj_retry_ctrl jj_retry_ctrl_chk #(
     .walk_end    (walk_end),
     .queue_seq   (queue_seq),
     .queue_head  (queue_head),
-    .queue_count (queue_count)
+    .queue_count (queue_count),
+    .restart     (restart),
+    .oldest_after(oldest_after)
 );

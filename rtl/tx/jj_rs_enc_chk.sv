@@ -5,13 +5,14 @@
 module jj_rs_enc_chk
   import jj_pkg::*;
 (
-    input logic  clk,
-    input logic  rst,
-    input logic  in_valid,
-    input logic  en,
-    input logic  stage_open,
-    input logic  out_valid,
-    input flit_t out_flit
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     in_valid,
+    input logic  [RS_SPAN_BITS-1:0] in_span,
+    input logic                     en,
+    input logic                     stage_open,
+    input logic                     out_valid,
+    input flit_t                    out_flit
 );
 
   // Set one cycle after reset, so $past never looks into reset
@@ -49,6 +50,11 @@ module jj_rs_enc_chk
   gate_open_on_load :
   assert property (en |-> stage_open);
 
+  // Parity of the span one cycle earlier, data passed unchanged. The row
+  // table is proved against the parity register by make formal.
+  parity_matches :
+  assert property (armed_q && out_valid |-> out_flit == $past({rs_parity(in_span), in_span}));
+
   flit_known :
   assert property (out_valid |-> !$isunknown(out_flit));
 
@@ -58,6 +64,7 @@ bind jj_rs_enc jj_rs_enc_chk u_jj_rs_enc_chk (
     .clk       (clk),
     .rst       (rst),
     .in_valid  (in_valid),
+    .in_span   (in_span),
     .en        (en),
     .stage_open(stage_open),
     .out_valid (out_valid),
