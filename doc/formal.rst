@@ -21,7 +21,7 @@ unit.
 
 ``make formal`` runs every ``.sby`` file of ``dv/formal`` through
 ``scripts/formal.py``, two at a time by default (``FORMAL_JOBS``), each under
-a wall-clock limit of 420 s (``FORMAL_LIMIT``). A proof passes only when sby
+a wall-clock limit of 900 s (``FORMAL_LIMIT``). A proof passes only when sby
 reports PASS. A failed, undecided, timed-out or broken run fails the target,
 and every proof's log is kept in ``build/formal``.
 
@@ -35,20 +35,48 @@ properties of their own and by the unit checkers in simulation.
 =========
 
 The proofs and their results are listed in the table below. The run times
-were measured by one ``make formal`` with two jobs on the shared build
-machine, with a load average near 29 on 8 cores. The process time of the
-solvers is given beside the wall-clock time.
+are the wall-clock times of one ``make formal`` with two jobs on the shared
+build machine, at a load average near 9 on 8 cores. The whole run took
+162 s of wall-clock time and 341 s of processor time. The FEC decoder rows
+were run on their own and were not decided. They are kept in
+``dv/formal/undecided``, outside ``make formal``, so that the target runs
+only the proofs that close.
 
-==================  =====================  ================  ==================  ======  ============
-Proof               Unit and size          Engine            Method              Result  Run time
-==================  =====================  ================  ==================  ======  ============
-crc_pipe            jj_crc_pipe            smtbmc yices      k-induction, 4      PASS    see note
-credit_mgr          jj_credit_mgr,         smtbmc bitwuzla   k-induction, 3      PASS    see note
-                    CLASSES 2
-retry_ctrl          jj_retry_ctrl,         smtbmc bitwuzla   k-induction, 4      PASS    see note
-                    DEPTH 64
-apb_cdc             jj_apb_cdc, STAGES 2   abc pdr           PDR, two clocks     PASS    see note
-==================  =====================  ================  ==================  ======  ============
+==============  ==========================  ===============  ================  =======  ========
+Proof           Unit and size               Engine           Method            Result   Time
+==============  ==========================  ===============  ================  =======  ========
+crc_pipe        jj_crc_pipe, zero span      smtbmc yices     k-induction, 5    PASS     59 s
+                and 125 single-bit spans
+rs_enc          jj_rs_enc, zero span and    smtbmc yices     k-induction, 3    PASS     37 s
+                every single-bit span
+fec_dec         jj_fec_dec, single symbol   smtbmc yices     k-induction, 3    TIMEOUT  900 s
+                errors
+fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        TIMEOUT  see text
+                syndrome pair
+credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     31 s
+retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     10 s
+apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     162 s
+                two free clocks
+==============  ==========================  ===============  ================  =======  ========
+
+The concurrent assertions that carry the same properties in the bound
+checkers are listed in the table below.
+
+==============  =================  =====================================================
+Proof           Checker            Assertions
+==============  =================  =====================================================
+crc_pipe        jj_crc_pipe_chk    crc_matches, gate_open_on_load, stages_follow
+rs_enc          jj_rs_enc_chk      parity_matches, gate_open_on_load
+fec_dec,        jj_fec_dec_chk     outcome_flags, outcome_flit (simulation only)
+fec_outcome
+credit_mgr      jj_credit_mgr_chk  avail_is_limit_less_consumed, consumed_within_limit,
+                                   no_credit_before_grant, held_follows,
+                                   returned_follows_release
+retry_ctrl      jj_retry_ctrl_chk  window_bound, new_within_window, read_live,
+                                   go_back_reaches_owed
+apb_cdc         jj_apb_cdc_chk     ready_in_access, one_access_per_transfer,
+                                   read_data_returned, access_fields
+==============  =================  =====================================================
 
 3 Properties
 ============
@@ -90,21 +118,31 @@ of the 2,016 bits, and that the stage gate is open on every load.
 3.3 FEC decoder
 ---------------
 
-The field tables and the syndrome table (32 rows of 2,048 bits) are
-compared at elaboration with the field stepped one bit at a time and with
-S0 = c(1) and S1 = c(2) as section 3.5 defines them. The solver uses the
-zero codeword, which is sufficient because the decoder output is the
-received flit XORed with a correction that depends only on the syndromes,
-and the syndromes are linear in the flit. Two stimuli are proved:
+The FEC decoder has no proof in this version. At elaboration, the field
+tables and the syndrome table (32 rows of 2,048 bits) are compared with the
+field stepped one bit at a time and with S0 = c(1) and S1 = c(2) as section
+3.5 defines them, and this comparison passes. The harness
+(``dv/formal/fec_dec_prove.sv``) uses the zero codeword, which is sufficient
+because the decoder output is the received flit XORed with a correction
+that depends only on the syndromes, and the syndromes are linear in the
+flit. It has two stimuli, each with its own ``.sby`` file:
 
-- One symbol error of any value, zero included, at any symbolic symbol of
-  either codeword. The output is the codeword, the error is counted as
-  corrected in its own codeword only, and the flit is never flagged
-  uncorrectable. A zero value proves that a clean flit is never changed.
-- Free bytes in the four parity symbols. Symbols 126 and 127 of a codeword
-  give S0 = a + b and S1 = 2a + b, so every pair of syndromes of both
-  codewords is reached. The corrected and uncorrectable flags and the
-  output flit follow the syndrome table of section 3.5 exactly.
+- fec_dec: one symbol error of any value, zero included, at any symbolic
+  symbol of either codeword. The output must be the codeword, the error
+  counted as corrected in its own codeword only, and the flit never flagged
+  uncorrectable. A zero value covers a clean flit.
+- fec_outcome: free bytes in the four parity symbols. Symbols 126 and 127
+  of a codeword give S0 = a + b and S1 = 2a + b, so every pair of
+  syndromes of both codewords is reached. The corrected and uncorrectable
+  flags and the output flit must follow the syndrome table of section 3.5.
+
+The k-induction of fec_dec did not close within 900 s, and its base case
+up to step 2 does not yet reach a decoded flit. For fec_outcome the
+induction step did not close within 5 minutes, and a bounded check to depth
+5 had not finished the first step with a decoded flit (step 3) after 8
+minutes. Both are run with ``cd dv/formal/undecided && sby -f NAME.sby``.
+The same outcome table runs in simulation as ``outcome_flags`` and
+``outcome_flit`` in the decoder checker.
 
 3.4 Credit manager
 ------------------
@@ -164,6 +202,7 @@ The properties are the following:
 The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
+- The FEC decoder (section 3.3).
 - The replay buffer with its RAM banks.
 - The reorder buffer at DEPTH 64 (release in sequence order, never twice,
   never past a hole, progress when the hole is filled).

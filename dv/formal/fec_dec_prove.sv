@@ -5,11 +5,12 @@
 module fec_dec_prove
   import jj_pkg::*;
   import jj_tables_pkg::*;
-(
+#(
+    parameter logic MODE = 1'b0
+) (
     input logic       clk,
     input logic       rst,
     input logic       in_valid,
-    input logic       mode_init,
     input logic       word_init,
     input logic [6:0] symbol_init,
     input logic [7:0] value_init,
@@ -78,23 +79,24 @@ module fec_dec_prove
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  // Mode 0: the zero codeword with one symbol error of any value, zero
-  // included, at a symbolic symbol of either codeword. Mode 1: the zero
+  // MODE 0: the zero codeword with one symbol error of any value, zero
+  // included, at a symbolic symbol of either codeword. MODE 1: the zero
   // codeword with free parity bytes 252 to 255. Symbols 126 and 127 give
   // S0 = a + b and S1 = 2a + b, so every syndrome pair of both codewords
   // is reached. Everything is held for the whole trace.
 
-  logic       started = 1'b0;
-  logic       mode;
+  logic started = 1'b0;
+  logic mode;
+
+  assign mode = MODE;
   logic       word;
   logic [6:0] symbol;
   logic [7:0] value;
-  logic [7:0] parity         [4];
+  logic [7:0] parity [4];
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
     if (!started) begin
-      mode   <= mode_init;
       word   <= word_init;
       symbol <= symbol_init;
       value  <= value_init;
