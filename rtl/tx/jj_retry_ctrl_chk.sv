@@ -43,11 +43,24 @@ module jj_retry_ctrl_chk
     input seq_t                  walk_end,
     input seq_t                  queue_seq  [QUEUE_DEPTH],
     input logic [QUEUE_BITS-1:0] queue_head,
-    input logic [  QUEUE_BITS:0] queue_count
+    input logic [  QUEUE_BITS:0] queue_count,
+
+    input logic restart,
+    input seq_t oldest_after
 );
 
   default clocking @(posedge clk);
   endclocking
+
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Queue contents
@@ -74,7 +87,7 @@ module jj_retry_ctrl_chk
 
   // U moves only to one above an accepted cumulative ACK, never past N
   freed_by_ack :
-  assert property (disable iff (rst) oldest_seq != $past(
+  assert property (disable iff (!reset_seen || rst) oldest_seq != $past(
       oldest_seq
   ) |-> $past(
       rst || link_down
@@ -89,29 +102,29 @@ module jj_retry_ctrl_chk
   )));
 
   window_bound :
-  assert property (disable iff (rst) 32'(in_flight) <= DEPTH);
+  assert property (disable iff (!reset_seen || rst) 32'(in_flight) <= DEPTH);
 
   in_flight_span :
-  assert property (disable iff (rst) in_flight == seq_diff(next_seq, oldest_seq));
+  assert property (disable iff (!reset_seen || rst) in_flight == seq_diff(next_seq, oldest_seq));
 
   new_within_window :
-  assert property (disable iff (rst) write_issue |-> in_flight < window_size);
+  assert property (disable iff (!reset_seen || rst) write_issue |-> in_flight < window_size);
 
   // ==========================================================================
   // Builder handshakes
   // ==========================================================================
 
   new_take_allowed :
-  assert property (disable iff (rst) new_take |-> new_ok);
+  assert property (disable iff (!reset_seen || rst) new_take |-> new_ok);
 
   rep_take_allowed :
-  assert property (disable iff (rst) rep_take |-> rep_valid);
+  assert property (disable iff (!reset_seen || rst) rep_take |-> rep_valid);
 
   replay_before_new :
-  assert property (disable iff (rst) new_ok |-> !rep_valid);
+  assert property (disable iff (!reset_seen || rst) new_ok |-> !rep_valid);
 
   rep_held :
-  assert property (disable iff (rst)
+  assert property (disable iff (!reset_seen || rst)
       rep_valid && !rep_take |=> rst || link_down || (rep_valid && $stable(
       rep_seq
   )));
@@ -121,10 +134,12 @@ module jj_retry_ctrl_chk
   // ==========================================================================
 
   read_live :
-  assert property (disable iff (rst) read_issue |-> seq_diff(read_seq, oldest_seq) < in_flight);
+  assert property (disable iff (!reset_seen || rst) read_issue |-> seq_diff(
+      read_seq, oldest_seq
+  ) < in_flight);
 
   walk_bounds :
-  assert property (disable iff (rst) walk_active |-> seq_diff(
+  assert property (disable iff (!reset_seen || rst) walk_active |-> seq_diff(
       walk_seq, oldest_seq
   ) < seq_diff(
       walk_end, oldest_seq
@@ -133,13 +148,13 @@ module jj_retry_ctrl_chk
   ) <= in_flight);
 
   bank_collision_free :
-  assert property (disable iff (rst) write_issue && read_issue |-> write_bank != read_bank);
+  assert property (disable iff (!reset_seen || rst) write_issue && read_issue |-> write_bank != read_bank);
 
   access_awake :
-  assert property (disable iff (rst) (bank_en & ~bank_ready) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_en & ~bank_ready) == '0);
 
   access_not_asleep :
-  assert property (disable iff (rst) (bank_en & bank_sleep) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_en & bank_sleep) == '0);
 
   // Banks of live entries and of the offered replay
   logic [BANKS-1:0] holding;
@@ -157,27 +172,82 @@ module jj_retry_ctrl_chk
   end
 
   no_sleep_with_entry :
-  assert property (disable iff (rst) (bank_sleep & holding) == '0);
+  assert property (disable iff (!reset_seen || rst) (bank_sleep & holding) == '0);
 
   asleep_after_sleep_all :
-  assert property (disable iff (rst) sleep_all |=> bank_sleep == '1 && !new_ok);
+  assert property (disable iff (!reset_seen || rst) sleep_all |=> bank_sleep == '1 && !new_ok);
 
   // ==========================================================================
   // Selective queue
   // ==========================================================================
 
   queue_bound :
-  assert property (disable iff (rst) 32'(queue_count) <= QUEUE_DEPTH);
+  assert property (disable iff (!reset_seen || rst) 32'(queue_count) <= QUEUE_DEPTH);
 
   queue_merged :
-  assert property (disable iff (rst) queue_unique);
+  assert property (disable iff (!reset_seen || rst) queue_unique);
 
   // ==========================================================================
   // Known outputs
   // ==========================================================================
 
+  // ==========================================================================
+  // Go-back coverage
+  // ==========================================================================
+  // Every entry between U and N at a go-back or retrain is owed a resend
+  // until it is read for replay or acknowledged, and an owed entry must lie
+  // ahead of the walk. The window never exceeds DEPTH, so slot k tracks the
+  // live entry whose sequence number is k modulo DEPTH.
+
+  localparam int unsigned WINDOW_BITS = $clog2(DEPTH);
+
+  typedef logic [WINDOW_BITS-1:0] window_slot_t;
+
+  function automatic seq_t slot_entry(input seq_t base, input seq_t slot);
+    return base + seq_t'(window_slot_t'(slot - base));
+  endfunction
+
+  logic [DEPTH-1:0] owed;
+  logic             owed_ahead;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      seq_t entry;
+      logic live_after;
+      entry      = slot_entry(oldest_after, seq_t'(slot));
+      live_after = seq_diff(entry, oldest_after) < seq_diff(next_seq, oldest_after);
+      if (rst || link_down) begin
+        owed[slot] <= 1'b0;
+      end else if (restart) begin
+        owed[slot] <= live_after;
+      end else if (!live_after || (read_issue && read_seq == entry)) begin
+        owed[slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_ahead = 1'b1;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      seq_t entry;
+      entry = slot_entry(oldest_seq, seq_t'(slot));
+      if (owed[slot] && !(walk_active && seq_diff(
+              entry, walk_seq
+          ) < seq_diff(
+              walk_end, walk_seq
+          ))) begin
+        owed_ahead = 1'b0;
+      end
+    end
+  end
+
+  go_back_reaches_owed :
+  assert property (disable iff (!reset_seen || rst) owed_ahead);
+
   outputs_known :
-  assert property (disable iff (rst) !$isunknown({new_ok, rep_valid, bank_en, bank_sleep}));
+  assert property (disable iff (!reset_seen || rst) !$isunknown(
+      {new_ok, rep_valid, bank_en, bank_sleep}
+  ));
 
 endmodule
 
@@ -216,5 +286,7 @@ bind jj_retry_ctrl jj_retry_ctrl_chk #(
     .walk_end    (walk_end),
     .queue_seq   (queue_seq),
     .queue_head  (queue_head),
-    .queue_count (queue_count)
+    .queue_count (queue_count),
+    .restart     (restart),
+    .oldest_after(oldest_after)
 );
