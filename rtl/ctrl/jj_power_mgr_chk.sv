@@ -98,7 +98,7 @@ module jj_power_mgr_chk
 
   // A width change due in the cycle of the idle decision is refused
   idle_without_width_change :
-  assert property (disable iff (rst || !armed_q) hold_new |-> !width_busy);
+  assert property (disable iff (!reset_seen || rst || !armed_q) hold_new |-> !width_busy);
 
   datapath_sleep_in_sleep :
   assert property (disable iff (!reset_seen || rst || !armed_q) datapath_sleep == (state == STATE_SLEEP));
