@@ -12,6 +12,21 @@ from cocotb_tools.check_results import get_results
 ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_SEED = 1
 
+# Line and branch coverage of the design, with JJ_COVERAGE=1
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+
+def coverage_on():
+    return os.environ.get("JJ_COVERAGE", "0") not in ("", "0")
+
+
+def coverage_plusargs(name):
+    """Plusarg that names the coverage file of one run, inside its test folder."""
+    if not coverage_on():
+        return []
+    safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in name)
+    return [f"+verilator+coverage+file+coverage-{safe}.dat"]
+
 
 class SimulationFailed(Exception):
     """A simulation ended with a failing cocotb test or an assertion."""
@@ -56,8 +71,9 @@ def run(
     defines = dict(defines or {})
     seed = int(os.environ.get("JJ_SEED", seed or DEFAULT_SEED))
     item = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    coverage = COVERAGE_ARGS if coverage_on() else []
     key = repr((item, toplevel, test_module, sorted(parameters.items()),
-                sorted(defines.items()), timing, tuple(extra_args)))
+                sorted(defines.items()), timing, tuple(extra_args)) + ((tuple(coverage),) if coverage else ()))
     tag = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / os.environ.get("JJ_BUILD_DIR", "build/sim") / f"{toplevel}-{tag}"
 
@@ -75,7 +91,7 @@ def run(
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
     if timing:
         build_args.append("--timing")
-    build_args += list(extra_args)
+    build_args += list(extra_args) + coverage
 
     simulator = cocotb_tools.runner.get_runner("verilator")
     log = build_dir / "build.log"
@@ -101,7 +117,8 @@ def run(
             build_dir=build_dir,
             testcase=testcase,
             seed=seed,
-            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+                      *coverage_plusargs(f"{testcase or 'all'}-{seed}")],
             log_file=log,
             extra_env={"COCOTB_REWRITE_ASSERTION_FILES": rewrite},
         )

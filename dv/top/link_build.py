@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TOPLEVEL = "jj_link_tb"
 DEFAULT_SEED = 1
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 class SimulationFailed(Exception):
@@ -35,8 +36,13 @@ def file_list(name):
     return sources
 
 
+def coverage_on():
+    return os.environ.get("JJ_COVERAGE", "0") not in ("", "0")
+
+
 def build_name(lanes, depth_a, depth_b, classes):
-    return f"{lanes}-{depth_a}-{depth_b}-{classes}"
+    name = f"{lanes}-{depth_a}-{depth_b}-{classes}"
+    return f"{name}-cov" if coverage_on() else name
 
 
 def build_dir(name):
@@ -63,6 +69,8 @@ def build(lanes=16, depth_a=256, depth_b=256, classes=4):
     simulator = cocotb_tools.runner.get_runner("verilator")
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-O3",
                   "--output-split", "20000"]
+    if coverage_on():
+        build_args += COVERAGE_ARGS
     key = hashlib.sha1(repr((sorted(parameters.items()), build_args, [
         (str(source), source.stat().st_mtime_ns) for source in sources])).encode()).hexdigest()
     stamp = folder / "build.stamp"
@@ -101,6 +109,10 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
            "JJ_LINK_PARAMS": f"{lanes},{depth_a},{depth_b},{classes}"}
     env.update(extra_env or {})
     results_file = folder / f"{testcase}{tag}-{seed}.xml"
+    plusargs = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if coverage_on():
+        safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in f"{module}-{testcase}{tag}-{seed}")
+        plusargs.append(f"+verilator+coverage+file+coverage-{safe}.dat")
     try:
         results = simulator.test(
             test_module=module,
@@ -109,7 +121,7 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
             test_dir=folder,
             testcase=testcase,
             seed=seed,
-            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            plusargs=plusargs,
             log_file=log,
             results_xml=str(results_file),
             extra_env=env,
