@@ -21,7 +21,7 @@ LINT_RUNS := $(BUILDS)
 ELAB_RUNS := $(ELAB_BUILDS)
 endif
 
-.PHONY: lint elab test mutants long measure tables regs format model synth pnr
+.PHONY: lint elab test mutants long coverage measure tables regs format model synth pnr
 
 # ============================================================================
 # Checks run by CI
@@ -70,6 +70,15 @@ endif
 # Longer top-level runs, outside CI
 long:
 	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m long dv/top
+
+# Merge and report the coverage of runs made with JJ_COVERAGE=1, for
+# example JJ_COVERAGE=1 make test long. With COVERAGE_ENFORCE=0 a unit
+# under its target is reported without failing the target.
+COVERAGE_ENFORCE ?= 1
+
+coverage:
+	python3 scripts/coverage.py --build $(BUILD_DIR)/sim --out $(BUILD_DIR)/coverage \
+	  $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
 
 # Latency, goodput, width-change, power and idle figures
 measure:

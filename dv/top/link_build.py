@@ -113,6 +113,7 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
     if coverage_on():
         safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in f"{module}-{testcase}{tag}-{seed}")
         plusargs.append(f"+verilator+coverage+file+coverage-{safe}.dat")
+        env["JJ_COVER_FILE"] = str(folder / f"functional-{safe}.json")
     try:
         results = simulator.test(
             test_module=module,

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
+import jj_cover
 from jj_channel import DEFAULT_DELAY, Direction, ErrorPlan, join_lanes, split_lanes
 from jj_link_model import (BEAT_SLOTS, CREDIT_RELEASE_MAX, BeatCutter, CreditLedger, PacketSource,
                            Scoreboard, WireChecker, payload_slots)
@@ -200,6 +201,7 @@ class LinkEnv:
         self.rx_stall = {"a": False, "b": False}
         self.credit_checks = True
         self.tasks = []
+        self.cover = jj_cover.attach(self)
 
     @staticmethod
     def far(name):
