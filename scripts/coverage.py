@@ -228,6 +228,37 @@ def functional(files):
 # ============================================================================
 
 
+def rst_table(header, rows):
+    widths = [max(len(str(row[index])) for row in [header, *rows]) for index in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(f"{cell:<{width}}" for cell, width in zip(header, widths)).rstrip(), rule]
+    lines += ["  ".join(f"{str(cell):<{width}}" for cell, width in zip(row, widths)).rstrip() for row in rows]
+    return lines + [rule]
+
+
+def rst_report(rows, misses, bins):
+    """Tables for the coverage document, misses grouped into line ranges."""
+    text = rst_table(("Unit", "Lines hit", "Line %", "Branches hit", "Branch %"), [
+        (name, f"{unit['lines_hit']} of {unit['lines']}", f"{percent(unit['lines_hit'], unit['lines']):.1f}",
+         f"{unit['branches_hit']} of {unit['branches']}",
+         f"{percent(unit['branches_hit'], unit['branches']):.1f}") for name, unit in rows])
+    groups = []
+    for kind, path, line, arm, reason in misses:
+        reason = "Unreachable: " + reason if reason else "Reachable, not yet tested"
+        last = groups[-1] if groups else None
+        if last and last[0] == path and last[3] == reason and line <= last[2] + 1:
+            last[2] = max(last[2], line)
+            last[4].add(kind if kind == "line" else f"{kind} {arm}")
+        else:
+            groups.append([path, line, line, reason, {kind if kind == "line" else f"{kind} {arm}"}])
+    text += [""] + rst_table(("File", "Lines", "Items", "Reason"), [
+        (path, f"{first}" if first == last else f"{first}-{last}", ", ".join(sorted(items)), reason)
+        for path, first, last, reason, items in groups])
+    if bins:
+        text += [""] + rst_table(("Bin", "Hits"), [(name, bins[name] or "miss") for name in sorted(bins)])
+    return text
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -307,6 +338,8 @@ def report(args):
         text += ["", "No functional coverage record found, the top-level tests were not run with JJ_COVERAGE=1"]
 
     out.mkdir(parents=True, exist_ok=True)
+    misses.sort(key=lambda miss: (miss[1], miss[2], miss[0]))
+    (out / "tables.rst").write_text("\n".join(rst_report(rows, misses, summary.get("bins"))) + "\n")
     (out / "report.txt").write_text("\n".join(text) + "\n")
     (out / "summary.json").write_text(json.dumps(summary, indent=1, default=list) + "\n")
     print("\n".join(text))

@@ -113,7 +113,7 @@ class Collector:
                 self.hit(f"header.sent.{kind}")
                 if not lost:
                     self.hit(f"header.received.{kind}")
-            self._width(state, record, kind, lost)
+            self._width(state, record, kind, lost, self.env.directions[name].tap.switches)
             self._idle_cross(kind)
             if header["data"]:
                 self._data(state, record, lost)
@@ -162,12 +162,14 @@ class Collector:
         if len(state["sent"]) > 768:
             state["sent"] = {value for value in state["sent"] if (seq - value) % 1024 < 512}
 
-    def _width(self, state, record, kind, lost):
+    def _width(self, state, record, kind, lost, switches):
         if kind == "WIDTH_SWITCH" and lost:
             self.hit("width.countdown_header_lost")
         previous = state["width"]
         state["width"] = record.width
-        if record.switch and previous and previous != record.width:
+        # The switch list of the tap marks switch flits whatever their message
+        switch = bool(switches) and switches[-1]["index"] == record.index
+        if switch and previous and previous != record.width:
             lanes = self.env.lanes
             if lanes in LANE_BUILDS:
                 self.hit(f"width.lanes{lanes}.x{previous}_to_x{record.width}")
@@ -203,14 +205,14 @@ class Collector:
     # Internal signals, read every cycle
 
     def _probes(self, end):
-        paths = {"state": "u_power_mgr.link_state", "wake": "u_power_mgr.u_idle_ctl.wake",
+        paths = {"state": "u_power_mgr.link_state",
                  "own_retrain": "u_power_mgr.own_retrain", "peer_retrain": "u_power_mgr.peer_retrain",
                  "holes": "u_rx_check.hole_valid", "repeated": "u_rx_check.hole_repeated",
                  "trigger": "u_rx_check.trigger", "table_full": "u_rx_check.table_full",
                  "hole_expired": "u_rx_check.hole_expired", "beyond": "u_rx_check.beyond",
                  "good_data": "u_rx_check.good_data", "timer_expired": "u_rx_check.timer_expired",
                  "rob_overflow": "rob.overflow", "width_fail": "u_power_mgr.width_fail_event"}
-        paths.update({event: f"u_power_mgr.u_idle_ctl.{event}" for event in WAKE_EVENTS})
+        paths.update({event: f"u_power_mgr.u_idle_ctl.{event}" for event in WAKE_EVENTS[:-1]})
         paths.update({cause: f"u_power_mgr.{cause}" for cause in RETRAIN_CAUSES})
         probes = {}
         for key, path in paths.items():
@@ -232,21 +234,29 @@ class Collector:
         self._states = {name: 0 for name in "ab"}
         repeated = {name: 0 for name in "ab"}
         credits = {name: None for name in "ab"}
+        last = {name: {} for name in "ab"}
         while True:
             await FallingEdge(self.env.dut.core_clk)
             for name in "ab":
                 probe = self.probes[name]
                 value = {key: int(handle.value) for key, handle in probe.items()}
-                self._sample_end(name, value, repeated)
+                value["phy_wake_det"] = int(self.env.ends[name].sig["phy_wake_det"].value)
+                self._sample_end(name, value, last[name], repeated)
+                last[name] = value
                 credits[name] = self._sample_credits(name, credits[name])
 
-    def _sample_end(self, name, value, repeated):
+    def _sample_end(self, name, value, last, repeated):
         state = value.get("state", 0)
         if state != self._states[name]:
             if state == STATE_IDLE_ENTRY:
                 self.hit("idle.entry")
             if state == STATE_SLEEP:
                 self.hit("idle.sleep")
+            # Wake events of the last cycle in SLEEP
+            if self._states[name] == STATE_SLEEP:
+                for event in WAKE_EVENTS:
+                    if last.get(event) or value.get(event):
+                        self.hit(f"idle.wake.{event}")
             self._states[name] = state
         holes = bin(value.get("holes", 0)).count("1")
         if holes:
@@ -264,10 +274,6 @@ class Collector:
                     self.hit(f"retry.go_back.{cause}")
         if value.get("width_fail"):
             self.hit("width.fail")
-        if value.get("wake"):
-            for event in WAKE_EVENTS:
-                if value.get(event):
-                    self.hit(f"idle.wake.{event}")
         if value.get("own_retrain") or value.get("peer_retrain"):
             for cause in RETRAIN_CAUSES:
                 if value.get(cause):

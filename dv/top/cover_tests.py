@@ -1,0 +1,75 @@
+# ============================================================================
+# cover_tests.py : Top-level tests that close coverage holes
+# ============================================================================
+
+import cocotb
+
+from link_env import INT_ERRORS, INT_LINK_UP, LinkEnv
+from link_power import ALLOWED_WIDTH, PowerEnv, power_link_up
+from link_tests import link_up
+from width_tests import change, finish_width, light_traffic, widths_of
+
+
+def every_step(widths, start):
+    """Width sequence from start that takes every ordered pair of widths once.
+
+    The pairs form a complete directed graph, in which every width has as
+    many ways in as out, so a walk that uses each pair once exists.
+    """
+    unused = {width: [other for other in widths if other != width] for width in widths}
+    stack, walk = [start], []
+    while stack:
+        width = stack[-1]
+        if unused[width]:
+            stack.append(unused[width].pop())
+        else:
+            walk.append(stack.pop())
+    return walk[::-1]
+
+
+# ============================================================================
+# Width changes
+# ============================================================================
+
+
+@cocotb.test(timeout_time=60000, timeout_unit="us")
+async def width_every_step(dut):
+    """SW_WIDTH steps through every ordered pair of widths at both ends, under light traffic."""
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await power_link_up(env)
+    widths = widths_of(env)
+    steps = {name: every_step(widths, env.lanes)[1:] for name in "ab"}
+    done = {"flag": False}
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done["flag"]))
+    for index in range(max(len(walk) for walk in steps.values())):
+        for name in "ab":
+            if index < len(steps[name]):
+                await change(env, name, steps[name][index])
+        env.check()
+    done["flag"] = True
+    await traffic
+    for name in "ab":
+        history = [switch["width"] for switch in env.directions[name].tap.switches]
+        assert history == steps[name], f"end {name}: widths {history}, expected {steps[name]}"
+    await finish_width(env, ALLOWED_WIDTH)
+
+
+# ============================================================================
+# Retry
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def three_holes(dut):
+    """Three data flits in a row lost, then two, so the RX checker tracks three holes at once."""
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await link_up(env)
+    env.plans["a"].forced_seq = {100: 1, 101: 1, 102: 1, 400: 1, 401: 1}
+    env.offer("a", 600)
+    env.offer("b", 60)
+    await env.drain(limit=200000, quiet=8000)
+    await env.settle()
+    assert not env.plans["a"].forced_seq, f"losses not applied: {env.plans['a'].forced_seq}"
+    await env.check_counters()
+    await env.check_interrupts(INT_LINK_UP | INT_ERRORS)
+    env.finish()

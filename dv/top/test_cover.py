@@ -1,0 +1,25 @@
+# ============================================================================
+# test_cover.py : Two-end tests that close coverage holes
+# ============================================================================
+
+import pytest
+
+import link_build
+
+DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
+BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
+
+
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), module="cover_tests",
+                   extra_env={key: str(value) for key, value in env.items()})
+
+
+@pytest.mark.parametrize("build", [DEFAULT, BUILD_8, BUILD_4], ids=["16", "8", "4"])
+def test_width_every_step(build):
+    run("width_every_step", build)
+
+
+def test_three_holes():
+    run("three_holes")
