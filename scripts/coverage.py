@@ -13,7 +13,7 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-WAIVERS = ROOT / "scripts" / "coverage_waivers.tsv"
+REASONS = ROOT / "scripts" / "coverage_reasons.tsv"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -169,20 +169,24 @@ def unit_of(path):
 # ============================================================================
 
 
-def read_waivers():
-    """File, line, text on the line and reason, tab separated."""
-    waivers = []
-    if not WAIVERS.exists():
-        return waivers
-    for number, text in enumerate(WAIVERS.read_text().splitlines(), 1):
+def read_reasons():
+    """File, line, text of the line, class and reason, tab separated.
+
+    The class is unreachable (a waiver) or untested (a note on a reachable
+    item). Neither removes the item from the figures.
+    """
+    reasons = []
+    if not REASONS.exists():
+        raise CoverageError(f"{REASONS.relative_to(ROOT)} is missing")
+    for number, text in enumerate(REASONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 4 or not fields[3].strip():
-            raise CoverageError(f"{WAIVERS.name}:{number}: expected file, line, text and reason")
-        waivers.append({"file": fields[0], "line": int(fields[1]), "text": fields[2].strip(),
-                        "reason": fields[3].strip(), "used": False})
-    return waivers
+        if len(fields) != 5 or fields[3] not in ("unreachable", "untested") or not fields[4].strip():
+            raise CoverageError(f"{REASONS.name}:{number}: expected file, line, text, class and reason")
+        reasons.append({"file": fields[0], "line": int(fields[1]), "text": fields[2].strip(), "class": fields[3],
+                        "reason": fields[4].strip(), "used": False})
+    return reasons
 
 
 def source_line(path, line):
@@ -192,14 +196,16 @@ def source_line(path, line):
         return ""
 
 
-def waiver_for(waivers, path, line):
-    """A waiver matches by file and line text, so it follows a line that moved."""
+def reason_for(reasons, path, line):
+    """An entry matches by file and line text, so it follows a line that moved."""
     text = source_line(path, line)
-    for waiver in waivers:
-        if waiver["file"] == path and waiver["text"] == text:
-            waiver["used"] = True
-            return waiver["reason"]
-    return None
+    for entry in reasons:
+        if entry["file"] == path and entry["text"] == text:
+            entry["used"] = True
+            if entry["class"] == "unreachable":
+                return True, "Unreachable: " + entry["reason"]
+            return False, "Reachable, not yet tested: " + entry["reason"]
+    return False, "Reachable, not yet tested"
 
 
 # ============================================================================
@@ -244,7 +250,6 @@ def rst_report(rows, misses, bins):
          f"{percent(unit['branches_hit'], unit['branches']):.1f}") for name, unit in rows])
     groups = []
     for kind, path, line, arm, reason in misses:
-        reason = "Unreachable: " + reason if reason else "Reachable, not yet tested"
         last = groups[-1] if groups else None
         if last and last[0] == path and last[3] == reason and line <= last[2] + 1:
             last[2] = max(last[2], line)
@@ -276,7 +281,7 @@ def report(args):
     lines = collect_lines(points)
     if not lines:
         raise CoverageError("the coverage data holds no line of the design")
-    waivers = read_waivers()
+    reasons = read_reasons()
 
     units = defaultdict(lambda: {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0, "waived": 0})
     misses = []
@@ -286,15 +291,15 @@ def report(args):
             unit["lines"] += 1
             unit["lines_hit"] += count > 0
             if not count:
-                reason = waiver_for(waivers, path, line)
-                unit["waived"] += reason is not None
+                waived, reason = reason_for(reasons, path, line)
+                unit["waived"] += waived
                 misses.append(("line", path, line, "", reason))
         for (line, column, arm), count in sorted(branches[path].items()):
             unit["branches"] += 1
             unit["branches_hit"] += count > 0
             if not count:
-                reason = waiver_for(waivers, path, line)
-                unit["waived"] += reason is not None
+                waived, reason = reason_for(reasons, path, line)
+                unit["waived"] += waived
                 misses.append(("branch", path, line, arm, reason))
 
     whole = {key: sum(unit[key] for unit in units.values()) for key in
@@ -315,10 +320,10 @@ def report(args):
     text += ["", f"Uncovered items ({len(misses)}, {whole['waived']} of them waived as unreachable)"]
     for kind, path, line, arm, reason in misses:
         label = f"{kind} {arm}".strip()
-        text.append(f"{path}:{line} {label:<16} {reason or 'reachable, not yet tested'}")
-    stale = [waiver for waiver in waivers if not waiver["used"]]
-    for waiver in stale:
-        text.append(f"waiver not matched by any uncovered item: {waiver['file']}:{waiver['line']}")
+        text.append(f"{path}:{line} {label:<16} {reason}")
+    for entry in reasons:
+        if not entry["used"]:
+            text.append(f"reason entry matched by no uncovered item: {entry['file']}:{entry['line']}")
 
     # Functional bins
     json_files = find_files(build, "functional-*.json")

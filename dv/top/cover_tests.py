@@ -5,7 +5,7 @@
 import cocotb
 
 from link_env import INT_ERRORS, INT_LINK_UP, LinkEnv
-from link_power import ALLOWED_WIDTH, PowerEnv, power_link_up
+from link_power import ALLOWED_WIDTH, CMD_RETRAIN_REQ, INT_RETRAIN, PowerEnv, power_link_up
 from link_tests import link_up
 from width_tests import change, finish_width, light_traffic, widths_of
 
@@ -72,4 +72,33 @@ async def three_holes(dut):
     assert not env.plans["a"].forced_seq, f"losses not applied: {env.plans['a'].forced_seq}"
     await env.check_counters()
     await env.check_interrupts(INT_LINK_UP | INT_ERRORS)
+    env.finish()
+
+
+# ============================================================================
+# Retrain
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retrain_request(dut):
+    """RETRAIN_REQ written at end a in ACTIVE under traffic, so end b retrains on the RETRAIN message."""
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await link_up(env)
+    env.offer("a", 400)
+    env.offer("b", 400)
+    await env.cycles(600)
+    await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+    start = env.cycle
+    while not all([await env.ends[name].read("RETRAINS") for name in "ab"]):
+        assert env.cycle - start < 20000, "no retrain at both ends after RETRAIN_REQ"
+        await env.cycles(50)
+    await env.wait_active()
+    await env.drain(limit=100000)
+    await env.settle()
+    for name in "ab":
+        retrains = await env.ends[name].read("RETRAINS")
+        assert retrains == 1, f"end {name}: RETRAINS {retrains} after one RETRAIN_REQ"
+    await env.check_counters()
+    await env.check_interrupts(INT_LINK_UP | INT_RETRAIN | INT_ERRORS)
     env.finish()

@@ -23,3 +23,7 @@ def test_width_every_step(build):
 
 def test_three_holes():
     run("three_holes")
+
+
+def test_retrain_request():
+    run("retrain_request")
