@@ -16,7 +16,12 @@ def run(testcase, build=None, **env):
                    extra_env={key: str(value) for key, value in env.items()})
 
 
-@pytest.mark.parametrize("build", [DEFAULT, BUILD_8, BUILD_4], ids=["16", "8", "4"])
+# The narrower builds are compiled for make long only, to keep CI short
+@pytest.mark.parametrize("build", [
+    pytest.param(DEFAULT, id="16"),
+    pytest.param(BUILD_8, id="8", marks=pytest.mark.long),
+    pytest.param(BUILD_4, id="4", marks=pytest.mark.long),
+])
 def test_width_every_step(build):
     run("width_every_step", build)
 
