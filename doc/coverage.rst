@@ -104,7 +104,17 @@ Coverage is collected by the ordinary test targets with ``JJ_COVERAGE=1`` in the
 
 The cost of coverage is listed in the table below.
 
-SLOWDOWN_TABLE
+The cost of coverage was measured on three top-level tests of the default build, each run once without coverage and once with coverage and the functional collector. The times are the real time of the simulation as cocotb reports it, on the shared machine at a load average near 30.
+
+===========================  ==================  ===============
+Test                         Without coverage    With coverage
+===========================  ==================  ===============
+test_traffic[16]             64.9 s              64.8 s
+test_forced_losses           63.1 s              78.2 s
+test_wrap_selective          91.1 s              74.4 s
+===========================  ==================  ===============
+
+The differences go both ways and are within the spread of the shared machine, so no slowdown can be given from these runs. The coverage build of the two-end testbench took about as long as the ordinary one (6 to 9 minutes each under the same load). The unit testbenches were not timed without coverage.
 
 3 Code coverage results
 =======================
