@@ -39,7 +39,7 @@ Common                  jj_pkg, jj_regs_pkg, jj_sync, jj_reset_sync, jj_clock_ga
                         jj_sram_sp, the interfaces
 ======================  ==============================================================
 
-The target is at least 90 % of lines and at least 90 % of branches in every unit. Every line or branch left uncovered is listed in section 4 with its reason. A line that cannot be reached by design is waived in ``scripts/coverage_waivers.tsv`` with its reason, and a reachable one is never waived. A waiver is matched by file and line text, so it follows a line that moves. Waived items still count as misses in the figures.
+The target is at least 90 % of lines and at least 90 % of branches in every unit. Every line or branch left uncovered is listed in section 4 with its reason. The reasons are kept in ``scripts/coverage_reasons.tsv``, each marked as unreachable by design (a waiver) or as reachable and not yet tested, and a reachable item is never waived. An entry is matched by file and line text, so it follows a line that moves, and an entry that matches nothing is reported. Waived items still count as misses in the figures, so no item is excluded.
 
 1.2 Functional coverage
 -----------------------
@@ -104,7 +104,7 @@ Coverage is collected by the ordinary test targets with ``JJ_COVERAGE=1`` in the
 
 The cost of coverage is listed in the table below.
 
-The cost of coverage was measured on three top-level tests of the default build, each run once without coverage and once with coverage and the functional collector. The times are the real time of the simulation as cocotb reports it, on the shared machine at a load average near 30.
+The cost of coverage was measured on three top-level tests of the default build and two unit testbenches, each run once without coverage and once with it (and, at the top level, with the functional collector). The times are the real time of the simulation as cocotb reports it, on the shared machine at a load average near 30.
 
 ===========================  ==================  ===============
 Test                         Without coverage    With coverage
@@ -112,26 +112,214 @@ Test                         Without coverage    With coverage
 test_traffic[16]             64.9 s              64.8 s
 test_forced_losses           63.1 s              78.2 s
 test_wrap_selective          91.1 s              74.4 s
+test_credit_mgr[1]           3.1 s               3.1 s
+test_credit_mgr[4]           9.0 s               3.8 s
+test_jj_fec_dec              124.7 s             49.6 s
 ===========================  ==================  ===============
 
-The differences go both ways and are within the spread of the shared machine, so no slowdown can be given from these runs. The coverage build of the two-end testbench took about as long as the ordinary one (6 to 9 minutes each under the same load). The unit testbenches were not timed without coverage.
+The differences go both ways and are within the spread of the shared machine, so no slowdown can be given from these runs. The coverage build of the two-end testbench took about as long as the ordinary one (6 to 9 minutes each under the same load).
 
 3 Code coverage results
 =======================
 
-RESULTS_TEXT
+The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (108 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
+
+======================  ============  ======  ============  ========
+Unit                    Lines hit     Line %  Branches hit  Branch %
+======================  ============  ======  ============  ========
+TX slot packer          209 of 209    100.0   80 of 80      100.0
+Credit manager          70 of 70      100.0   8 of 8        100.0
+Flit builder            34 of 34      100.0   16 of 16      100.0
+Message scheduler       74 of 74      100.0   22 of 22      100.0
+Replay and retry        29 of 32      90.6    36 of 36      100.0
+Lane transmit           58 of 58      100.0   44 of 44      100.0
+Lane receive            104 of 104    100.0   74 of 76      97.4
+FEC decoder             30 of 30      100.0   16 of 16      100.0
+RX checker              68 of 68      100.0   41 of 42      97.6
+Reorder buffer          110 of 110    100.0   84 of 84      100.0
+Power and link manager  229 of 236    97.0    177 of 188    94.1
+Registers and counters  76 of 81      93.8    115 of 116    99.1
+Top level               16 of 16      100.0   4 of 4        100.0
+Common                  112 of 114    98.2    23 of 24      95.8
+Whole design            1219 of 1236  98.6    740 of 756    97.9
+======================  ============  ======  ============  ========
+
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 33 uncovered items, 7 are unreachable by design and 26 are reachable and not yet tested. The figures count every item, waived or not.
 
 4 Uncovered lines and branches
 ==============================
 
-MISSES_TEXT
+Every line and branch that no run hit is listed in the table below, produced by ``scripts/coverage.py`` from the reasons in ``scripts/coverage_reasons.tsv``. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
+
+========================  =======  ================  ===========================================================================================================================================================================================================================================================================
+File                      Lines    Items             Reason
+========================  =======  ================  ===========================================================================================================================================================================================================================================================================
+rtl/common/jj_pkg.sv      356-357  line              Unreachable: gf_exp has no caller in the design
+rtl/common/jj_pkg.sv      366      branch if         Reachable, not yet tested: gf_mul is called only by the package testbench, which never passes a zero operand
+rtl/ctrl/jj_apb_cdc.sv    115-119  line              Reachable, not yet tested: core reset asserted while an APB access waits for the core domain
+rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
+rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, not yet tested: an IDLE_REQ checked while the answer logic is in its default arm
+rtl/ctrl/jj_power_mgr.sv  117-119  branch if, line   Reachable, not yet tested: a far width code below x2, which is the reset value before training, or above LANES; the first occurs after every reset, but no hit is recorded for this function, which is called from continuous assignments, and the cause is not established
+rtl/ctrl/jj_power_mgr.sv  134-136  branch if, line   Unreachable: own_depth takes no argument and is folded to a constant at elaboration
+rtl/ctrl/jj_power_mgr.sv  370      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  573      branch cond_then  Reachable, not yet tested: a retrain started in INIT, which returns to INIT
+rtl/ctrl/jj_power_mgr.sv  576      line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_power_mgr.sv  633      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
+rtl/ctrl/jj_power_mgr.sv  661      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
+rtl/ctrl/jj_regs.sv       245      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
+rtl/ctrl/jj_width_ctl.sv  97-99    branch if, line   Reachable, not yet tested: SW_WIDTH written with a code outside x2 to LANES
+rtl/ctrl/jj_width_ctl.sv  341      branch cond_then  Reachable, not yet tested: a WIDTH_REQ for the width already in use, granted without a change
+rtl/ctrl/jj_width_ctl.sv  354      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
+rtl/rx/jj_lane_deskew.sv  177      branch cond_else  Reachable, not yet tested: a lane skew outside the deskew range
+rtl/rx/jj_lane_rx.sv      249      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
+rtl/rx/jj_rx_check.sv     235      branch else       Reachable, not yet tested: the go-back timer at 0 in a cycle in which it is neither loaded nor expired
+rtl/tx/jj_retry_ctrl.sv   68       line              Reachable, not yet tested: needs a far end with DEPTH 128, and no such build was run
+rtl/tx/jj_retry_ctrl.sv   69       line              Reachable, not yet tested: the case runs in every run at DEPTH 256, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+rtl/tx/jj_retry_ctrl.sv   70       line              Reachable, not yet tested: the case runs in every run of the mixed build, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+========================  =======  ================  ===========================================================================================================================================================================================================================================================================
+
+Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl`` and ``width_clamp`` in ``jj_power_mgr`` are called only from continuous assignments, and some of their cases occur in every run without a recorded hit. The cause was not established, and the items are listed as reachable and not yet tested.
 
 5 Functional coverage results
 =============================
 
-FUNCTIONAL_TEXT
+The functional bins were counted over 41 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+
+====================================  ======
+Bin                                   Hits
+====================================  ======
+credit.class0_zero_while_other_flows  10
+credit.class1_zero_while_other_flows  4
+credit.class2_zero_while_other_flows  4
+credit.class3_zero_while_other_flows  4
+header.ack_wrap                       14
+header.credit_wrap.class0             13
+header.credit_wrap.class1             12
+header.credit_wrap.class2             12
+header.credit_wrap.class3             11
+header.received.CREDIT                241202
+header.received.IDLE_ACK              253
+header.received.IDLE_NAK              12
+header.received.IDLE_REQ              45
+header.received.INIT_DONE             175
+header.received.NOP                   miss
+header.received.RETRAIN               6
+header.received.RETRY_GO_BACK         12
+header.received.RETRY_SELECTIVE       38
+header.received.WIDTH_GRANT           62
+header.received.WIDTH_REQ             74
+header.received.WIDTH_SWITCH          1901
+header.sent.CREDIT                    241312
+header.sent.IDLE_ACK                  253
+header.sent.IDLE_NAK                  12
+header.sent.IDLE_REQ                  45
+header.sent.INIT_DONE                 177
+header.sent.NOP                       miss
+header.sent.RETRAIN                   6
+header.sent.RETRY_GO_BACK             12
+header.sent.RETRY_SELECTIVE           38
+header.sent.WIDTH_GRANT               62
+header.sent.WIDTH_REQ                 74
+header.sent.WIDTH_SWITCH              1921
+idle.crossing_retry                   1
+idle.crossing_width                   miss
+idle.entry                            44
+idle.nak                              12
+idle.sleep                            41
+idle.wake.packer_busy                 4
+idle.wake.phy_wake_det                5
+idle.wake.retrain_req                 2
+idle.wake.return_pending              2
+idle.wake.tx_tvalid                   7
+idle.wake.tx_wake                     3
+packet.length_4KiB                    317
+packet.length_64B                     2659
+packet.length_mix                     7759
+retrain.crc_hit                       1
+retrain.health_hit                    1
+retrain.lane_lost                     4
+retrain.retrain_req                   1
+retrain.retrain_rx                    miss
+retrain.ts_in_flits                   3
+retry.go_back.beyond_window           miss
+retry.go_back.rob_full                miss
+retry.go_back.second_loss             2
+retry.go_back.table_full              8
+retry.go_back.timer                   2
+retry.holes_tracked.1                 2210
+retry.holes_tracked.2                 218
+retry.holes_tracked.3                 71
+retry.holes_tracked.4                 25
+retry.retransmission_lost.go_back     2
+retry.retransmission_lost.selective   4
+retry.selective_repeated              4
+seq.sent_1023                         10
+seq.wrap_to_0                         10
+width.countdown_header_lost           20
+width.fail                            1
+width.lanes16.x16_to_x2               2
+width.lanes16.x16_to_x4               7
+width.lanes16.x16_to_x8               7
+width.lanes16.x2_to_x16               3
+width.lanes16.x2_to_x4                3
+width.lanes16.x2_to_x8                2
+width.lanes16.x4_to_x16               4
+width.lanes16.x4_to_x2                5
+width.lanes16.x4_to_x8                4
+width.lanes16.x8_to_x16               3
+width.lanes16.x8_to_x2                2
+width.lanes16.x8_to_x4                4
+width.lanes4.x2_to_x4                 2
+width.lanes4.x4_to_x2                 2
+width.lanes8.x2_to_x4                 2
+width.lanes8.x2_to_x8                 2
+width.lanes8.x4_to_x2                 2
+width.lanes8.x4_to_x8                 2
+width.lanes8.x8_to_x2                 2
+width.lanes8.x8_to_x4                 2
+====================================  ======
+
+The bins that were missed are listed in the table below with their reasons.
+
+=======================================  ==============================================================
+Bin                                      Reason
+=======================================  ==============================================================
+header.sent.NOP, header.received.NOP     Unreachable. Rule 7 of the header stamping always applies, so
+                                         NOP is never sent (Interface Specification, section 7.5).
+idle.crossing_width                      Reachable, not yet tested. No test starts a width change
+                                         against an idle handshake.
+retrain.retrain_rx                       Reachable, not yet tested. In every run the far end entered
+                                         RETRAIN on the training words that follow the RETRAIN flit,
+                                         before the message left its receive pipeline. A RETRAIN
+                                         message whose training words are not recognized is needed.
+retry.go_back.beyond_window              Unreachable from a far end that keeps its window. A data flit
+                                         is sent below U + DEPTH, and U is at most R, so d(s, R) stays
+                                         below DEPTH (Interface Specification, sections 7.2 and 7.3).
+retry.go_back.rob_full                   Unreachable by design. The RX checker passes only new flits
+                                         and hole fills inside the window to the reorder buffer, so the
+                                         buffer reports no overflow.
+=======================================  ==============================================================
 
 6 What was not run
 ==================
 
-NOT_RUN_TEXT
+The figures come from a part of the tests only, run with ``JJ_COVERAGE=1`` at one worker or two on a shared machine. Every unit test of ``make test`` was run, and all passed. The top-level tests that were run are listed in the table below, and all passed.
+
+=====================  =====================================================================
+File                   Tests run
+=====================  =====================================================================
+test_link.py           bringup[16-256-4-x16], traffic[16], traffic[4], forced_losses,
+                       retransmit_lost, wrap_selective, ack_lost_at_window_full[16-256-4],
+                       model_goback_untracked_loss, model_control_request_lost, starved_class,
+                       idle_sleep_wake, register_sweep, fec_correctable,
+                       crc_count_after_retrain, reset_alone[a_core],
+                       core_reset_one_end[16-256-4], credit_release_next_cycle, rx_stall,
+                       skew_offsets, mixed_depth, and from make long lossy and lane_down
+test_width.py          width_random[full], width_countdown_loss[some], width_selective_retry,
+                       width_during_goback, width_lane_never_up, width_auto
+test_idle.py           idle_wake for each of its five events, idle_nak, idle_retry_cross,
+                       idle_retrain_one_asleep[health]
+test_cover.py          width_every_step at LANES 16, 8 and 4, three_holes, retrain_request
+=====================  =====================================================================
+
+The other top-level tests of ``make test`` and of ``make long`` were not run with coverage, among them the bring-up at other widths and at LANES 4, the long random run, the width runs of ``make long``, the build range and the protocol model cases. A full ``JJ_COVERAGE=1 make test long`` will raise some figures, and it has not been run. The expected failures were not run. Toggle and expression coverage and the coverage of the bound checkers were not measured.
