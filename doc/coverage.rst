@@ -102,8 +102,6 @@ Coverage is collected by the ordinary test targets with ``JJ_COVERAGE=1`` in the
 
 ``make coverage`` merges every coverage file under ``build/sim`` with ``verilator_coverage`` and writes ``build/coverage/report.txt``, ``summary.json``, ``tables.rst`` (the tables of sections 3 to 5) and ``merged.dat``. It fails when no coverage file is found, when a line of the merged file cannot be parsed, when a design file belongs to no unit, when no functional record is found, and, unless ``COVERAGE_ENFORCE=0``, when a unit is under its target. Coverage files of earlier runs stay in the build folders, so the build folder must be removed before a clean measurement.
 
-The cost of coverage is listed in the table below.
-
 The cost of coverage was measured on three top-level tests of the default build and two unit testbenches, each run once without coverage and once with it (and, at the top level, with the functional collector). The times are the real time of the simulation as cocotb reports it, on the shared machine at a load average near 30.
 
 ===========================  ==================  ===============
@@ -122,7 +120,7 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (108 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
+The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (109 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
@@ -167,7 +165,7 @@ rtl/ctrl/jj_power_mgr.sv  576      line              Unreachable: the eight stat
 rtl/ctrl/jj_power_mgr.sv  633      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
 rtl/ctrl/jj_power_mgr.sv  661      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
 rtl/ctrl/jj_regs.sv       245      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_width_ctl.sv  97-99    branch if, line   Reachable, not yet tested: SW_WIDTH written with a code outside x2 to LANES
+rtl/ctrl/jj_width_ctl.sv  97-99    branch if, line   Reachable, not yet tested: SW_WIDTH codes 0 and 7 are written by test_sw_width_out_of_range, and the widths follow the specification, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
 rtl/ctrl/jj_width_ctl.sv  341      branch cond_then  Reachable, not yet tested: a WIDTH_REQ for the width already in use, granted without a change
 rtl/ctrl/jj_width_ctl.sv  354      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
 rtl/rx/jj_lane_deskew.sv  177      branch cond_else  Reachable, not yet tested: a lane skew outside the deskew range
@@ -178,12 +176,12 @@ rtl/tx/jj_retry_ctrl.sv   69       line              Reachable, not yet tested: 
 rtl/tx/jj_retry_ctrl.sv   70       line              Reachable, not yet tested: the case runs in every run of the mixed build, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
 ========================  =======  ================  ===========================================================================================================================================================================================================================================================================
 
-Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl`` and ``width_clamp`` in ``jj_power_mgr`` are called only from continuous assignments, and some of their cases occur in every run without a recorded hit. The cause was not established, and the items are listed as reachable and not yet tested.
+Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl`` and ``width_clamp`` in ``jj_power_mgr`` and ``jj_width_ctl`` are called from continuous assignments, and some of their cases occur in the runs without a recorded hit. ``test_sw_width_out_of_range`` writes SW_WIDTH codes 0 and 7, and the link takes x2 and x16 as the specification requires, yet the clamp arms of ``width_clamp`` in ``jj_width_ctl`` still show no hit. Line coverage inside such functions is therefore not reliable in this Verilator version. The cause was not established, and the items stay listed as reachable and not yet tested.
 
 5 Functional coverage results
 =============================
 
-The functional bins were counted over 41 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over 42 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  ======
 Bin                                   Hits
@@ -197,30 +195,30 @@ header.credit_wrap.class0             13
 header.credit_wrap.class1             12
 header.credit_wrap.class2             12
 header.credit_wrap.class3             11
-header.received.CREDIT                241202
+header.received.CREDIT                245059
 header.received.IDLE_ACK              253
 header.received.IDLE_NAK              12
 header.received.IDLE_REQ              45
-header.received.INIT_DONE             175
+header.received.INIT_DONE             179
 header.received.NOP                   miss
 header.received.RETRAIN               6
 header.received.RETRY_GO_BACK         12
 header.received.RETRY_SELECTIVE       38
-header.received.WIDTH_GRANT           62
-header.received.WIDTH_REQ             74
-header.received.WIDTH_SWITCH          1901
-header.sent.CREDIT                    241312
+header.received.WIDTH_GRANT           64
+header.received.WIDTH_REQ             76
+header.received.WIDTH_SWITCH          1963
+header.sent.CREDIT                    245169
 header.sent.IDLE_ACK                  253
 header.sent.IDLE_NAK                  12
 header.sent.IDLE_REQ                  45
-header.sent.INIT_DONE                 177
+header.sent.INIT_DONE                 181
 header.sent.NOP                       miss
 header.sent.RETRAIN                   6
 header.sent.RETRY_GO_BACK             12
 header.sent.RETRY_SELECTIVE           38
-header.sent.WIDTH_GRANT               62
-header.sent.WIDTH_REQ                 74
-header.sent.WIDTH_SWITCH              1921
+header.sent.WIDTH_GRANT               64
+header.sent.WIDTH_REQ                 76
+header.sent.WIDTH_SWITCH              1983
 idle.crossing_retry                   1
 idle.crossing_width                   miss
 idle.entry                            44
@@ -233,8 +231,8 @@ idle.wake.return_pending              2
 idle.wake.tx_tvalid                   7
 idle.wake.tx_wake                     3
 packet.length_4KiB                    317
-packet.length_64B                     2659
-packet.length_mix                     7759
+packet.length_64B                     2661
+packet.length_mix                     7761
 retrain.crc_hit                       1
 retrain.health_hit                    1
 retrain.lane_lost                     4
@@ -257,10 +255,10 @@ seq.sent_1023                         10
 seq.wrap_to_0                         10
 width.countdown_header_lost           20
 width.fail                            1
-width.lanes16.x16_to_x2               2
+width.lanes16.x16_to_x2               3
 width.lanes16.x16_to_x4               7
 width.lanes16.x16_to_x8               7
-width.lanes16.x2_to_x16               3
+width.lanes16.x2_to_x16               4
 width.lanes16.x2_to_x4                3
 width.lanes16.x2_to_x8                2
 width.lanes16.x4_to_x16               4
@@ -319,7 +317,8 @@ test_width.py          width_random[full], width_countdown_loss[some], width_sel
                        width_during_goback, width_lane_never_up, width_auto
 test_idle.py           idle_wake for each of its five events, idle_nak, idle_retry_cross,
                        idle_retrain_one_asleep[health]
-test_cover.py          width_every_step at LANES 16, 8 and 4, three_holes, retrain_request
+test_cover.py          width_every_step at LANES 16, 8 and 4, three_holes, retrain_request,
+                       sw_width_out_of_range
 =====================  =====================================================================
 
 The other top-level tests of ``make test`` and of ``make long`` were not run with coverage, among them the bring-up at other widths and at LANES 4, the long random run, the width runs of ``make long``, the build range and the protocol model cases. A full ``JJ_COVERAGE=1 make test long`` will raise some figures, and it has not been run. The expected failures were not run. Toggle and expression coverage and the coverage of the bound checkers were not measured.

@@ -102,3 +102,22 @@ async def retrain_request(dut):
     await env.check_counters()
     await env.check_interrupts(INT_LINK_UP | INT_RETRAIN | INT_ERRORS)
     env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def sw_width_out_of_range(dut):
+    """SW_WIDTH code 0 acts as x2 and a code above LANES acts as LANES."""
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await power_link_up(env)
+    done = {"flag": False}
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done["flag"]))
+    for code, width in ((0, 2), (7, env.lanes)):
+        switches = len(env.widths["a"].switches)
+        env.ctrl["a"] = (env.ctrl["a"] & ~0x700) | (code << 8)
+        await env.ends["a"].write("CTRL", env.ctrl["a"])
+        await env.wait_width("a", width)
+        assert len(env.widths["a"].switches) == switches + 1, f"code {code}: no single switch to x{width}"
+        await env.check_width("a")
+    done["flag"] = True
+    await traffic
+    await finish_width(env, ALLOWED_WIDTH)

@@ -32,3 +32,7 @@ def test_three_holes():
 
 def test_retrain_request():
     run("retrain_request")
+
+
+def test_sw_width_out_of_range():
+    run("sw_width_out_of_range")
