@@ -120,7 +120,7 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (109 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
+The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (110 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
@@ -136,13 +136,13 @@ FEC decoder             30 of 30      100.0   16 of 16      100.0
 RX checker              68 of 68      100.0   41 of 42      97.6
 Reorder buffer          110 of 110    100.0   84 of 84      100.0
 Power and link manager  229 of 236    97.0    177 of 188    94.1
-Registers and counters  76 of 81      93.8    115 of 116    99.1
+Registers and counters  81 of 81      100.0   115 of 116    99.1
 Top level               16 of 16      100.0   4 of 4        100.0
 Common                  112 of 114    98.2    23 of 24      95.8
-Whole design            1219 of 1236  98.6    740 of 756    97.9
+Whole design            1224 of 1236  99.0    740 of 756    97.9
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 33 uncovered items, 7 are unreachable by design and 26 are reachable and not yet tested. The figures count every item, waived or not.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 28 uncovered items, 4 are unreachable by design and 24 are reachable and not yet tested. The figures count every item, waived or not.
 
 4 Uncovered lines and branches
 ==============================
@@ -154,11 +154,11 @@ File                      Lines    Items             Reason
 ========================  =======  ================  ===========================================================================================================================================================================================================================================================================
 rtl/common/jj_pkg.sv      356-357  line              Unreachable: gf_exp has no caller in the design
 rtl/common/jj_pkg.sv      366      branch if         Reachable, not yet tested: gf_mul is called only by the package testbench, which never passes a zero operand
-rtl/ctrl/jj_apb_cdc.sv    115-119  line              Reachable, not yet tested: core reset asserted while an APB access waits for the core domain
 rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
 rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, not yet tested: an IDLE_REQ checked while the answer logic is in its default arm
 rtl/ctrl/jj_power_mgr.sv  117-119  branch if, line   Reachable, not yet tested: a far width code below x2, which is the reset value before training, or above LANES; the first occurs after every reset, but no hit is recorded for this function, which is called from continuous assignments, and the cause is not established
-rtl/ctrl/jj_power_mgr.sv  134-136  branch if, line   Unreachable: own_depth takes no argument and is folded to a constant at elaboration
+rtl/ctrl/jj_power_mgr.sv  134-135  line              Reachable, not yet tested: every build at DEPTH 256 takes this arm, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+rtl/ctrl/jj_power_mgr.sv  136      branch if         Reachable, not yet tested: needs a build with DEPTH 128, and no such build was run
 rtl/ctrl/jj_power_mgr.sv  370      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
 rtl/ctrl/jj_power_mgr.sv  573      branch cond_then  Reachable, not yet tested: a retrain started in INIT, which returns to INIT
 rtl/ctrl/jj_power_mgr.sv  576      line              Unreachable: the eight states fill the 3-bit state register
@@ -176,44 +176,44 @@ rtl/tx/jj_retry_ctrl.sv   69       line              Reachable, not yet tested: 
 rtl/tx/jj_retry_ctrl.sv   70       line              Reachable, not yet tested: the case runs in every run of the mixed build, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
 ========================  =======  ================  ===========================================================================================================================================================================================================================================================================
 
-Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl`` and ``width_clamp`` in ``jj_power_mgr`` and ``jj_width_ctl`` are called from continuous assignments, and some of their cases occur in the runs without a recorded hit. ``test_sw_width_out_of_range`` writes SW_WIDTH codes 0 and 7, and the link takes x2 and x16 as the specification requires, yet the clamp arms of ``width_clamp`` in ``jj_width_ctl`` still show no hit. Line coverage inside such functions is therefore not reliable in this Verilator version. The cause was not established, and the items stay listed as reachable and not yet tested.
+Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` and ``width_clamp`` in ``jj_power_mgr`` and ``width_clamp`` in ``jj_width_ctl`` are called from continuous assignments, and some of their cases occur in the runs without a recorded hit. ``test_sw_width_out_of_range`` writes SW_WIDTH codes 0 and 7, and the link takes x2 and x16 as the specification requires, yet the clamp arms of ``width_clamp`` in ``jj_width_ctl`` still show no hit. Line coverage inside such functions is therefore not reliable in this Verilator version. The cause was not established, and the items stay listed as reachable and not yet tested.
 
 5 Functional coverage results
 =============================
 
-The functional bins were counted over 42 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over 43 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  ======
 Bin                                   Hits
 ====================================  ======
-credit.class0_zero_while_other_flows  10
-credit.class1_zero_while_other_flows  4
-credit.class2_zero_while_other_flows  4
-credit.class3_zero_while_other_flows  4
+credit.class0_zero_while_other_flows  11
+credit.class1_zero_while_other_flows  5
+credit.class2_zero_while_other_flows  5
+credit.class3_zero_while_other_flows  5
 header.ack_wrap                       14
 header.credit_wrap.class0             13
 header.credit_wrap.class1             12
 header.credit_wrap.class2             12
 header.credit_wrap.class3             11
-header.received.CREDIT                245059
+header.received.CREDIT                245836
 header.received.IDLE_ACK              253
 header.received.IDLE_NAK              12
 header.received.IDLE_REQ              45
-header.received.INIT_DONE             179
+header.received.INIT_DONE             187
 header.received.NOP                   miss
-header.received.RETRAIN               6
+header.received.RETRAIN               7
 header.received.RETRY_GO_BACK         12
 header.received.RETRY_SELECTIVE       38
 header.received.WIDTH_GRANT           64
 header.received.WIDTH_REQ             76
 header.received.WIDTH_SWITCH          1963
-header.sent.CREDIT                    245169
+header.sent.CREDIT                    245946
 header.sent.IDLE_ACK                  253
 header.sent.IDLE_NAK                  12
 header.sent.IDLE_REQ                  45
-header.sent.INIT_DONE                 181
+header.sent.INIT_DONE                 189
 header.sent.NOP                       miss
-header.sent.RETRAIN                   6
+header.sent.RETRAIN                   7
 header.sent.RETRY_GO_BACK             12
 header.sent.RETRY_SELECTIVE           38
 header.sent.WIDTH_GRANT               64
@@ -235,7 +235,7 @@ packet.length_64B                     2661
 packet.length_mix                     7761
 retrain.crc_hit                       1
 retrain.health_hit                    1
-retrain.lane_lost                     4
+retrain.lane_lost                     5
 retrain.retrain_req                   1
 retrain.retrain_rx                    miss
 retrain.ts_in_flits                   3
@@ -318,7 +318,7 @@ test_width.py          width_random[full], width_countdown_loss[some], width_sel
 test_idle.py           idle_wake for each of its five events, idle_nak, idle_retry_cross,
                        idle_retrain_one_asleep[health]
 test_cover.py          width_every_step at LANES 16, 8 and 4, three_holes, retrain_request,
-                       sw_width_out_of_range
+                       sw_width_out_of_range, read_in_flight_at_core_reset
 =====================  =====================================================================
 
 The other top-level tests of ``make test`` and of ``make long`` were not run with coverage, among them the bring-up at other widths and at LANES 4, the long random run, the width runs of ``make long``, the build range and the protocol model cases. A full ``JJ_COVERAGE=1 make test long`` will raise some figures, and it has not been run. The expected failures were not run. Toggle and expression coverage and the coverage of the bound checkers were not measured.

@@ -3,8 +3,9 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge, Timer
 
-from link_env import INT_ERRORS, INT_LINK_UP, LinkEnv
+from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, LinkEnv
 from link_power import ALLOWED_WIDTH, CMD_RETRAIN_REQ, INT_RETRAIN, PowerEnv, power_link_up
 from link_tests import link_up
 from width_tests import change, finish_width, light_traffic, widths_of
@@ -121,3 +122,41 @@ async def sw_width_out_of_range(dut):
     done["flag"] = True
     await traffic
     await finish_width(env, ALLOWED_WIDTH)
+
+
+# ============================================================================
+# Register access against a core reset
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def read_in_flight_at_core_reset(dut):
+    """A read in flight when the core reset of its end asserts ends with apb_pslverr and reads zero."""
+    env = LinkEnv(dut, exact_beats=False)
+    await link_up(env)
+    end = env.ends["a"]
+    read = cocotb.start_soon(end.read("ID", error=True))
+
+    # The access reaches the core domain after its request crosses, so the
+    # reset lands while the APB side waits for the answer
+    while not int(dut.a_apb_psel.value):
+        await RisingEdge(dut.apb_clk)
+    await RisingEdge(dut.apb_clk)
+    await RisingEdge(dut.core_clk)
+    await Timer(200, unit="ps")
+    end.sig["core_rst_n"].value = 0
+    end.in_reset = True
+    value = await read
+    assert value == 0, f"read in flight at core reset returned {value:#x}"
+
+    env.ledgers["b"].held = [0] * env.classes
+    end.discard_held()
+    await env.cycles(20)
+    end.sig["core_rst_n"].value = 1
+    await RisingEdge(dut.core_clk)
+    await RisingEdge(dut.core_clk)
+    end.in_reset = False
+    await env.wait_active(limit=60000)
+    identity = await end.read("ID")
+    assert identity == ID_VALUE, f"ID reads {identity:#x} after the reset"
+    env.finish()

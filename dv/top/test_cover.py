@@ -36,3 +36,7 @@ def test_retrain_request():
 
 def test_sw_width_out_of_range():
     run("sw_width_out_of_range")
+
+
+def test_read_in_flight_at_core_reset():
+    run("read_in_flight_at_core_reset")
