@@ -27,11 +27,11 @@ Credit manager          jj_credit_mgr
 Flit builder            jj_flit_builder, jj_crc_pipe, jj_rs_enc
 Message scheduler       jj_msg_sched
 Replay and retry        jj_replay_buf, jj_retry_ctrl
-Lane transmit           jj_lane_tx
+Lane transmit           jj_lane_tx, jj_lane_fifo
 Lane receive            jj_lane_rx, jj_lane_align, jj_lane_deskew
 FEC decoder             jj_fec_dec
 RX checker              jj_rx_check
-Reorder buffer          jj_reorder_buf, jj_rx_unpack
+Reorder buffer          jj_reorder_buf, jj_reorder_queue, jj_rx_unpack
 Power and link manager  jj_power_mgr, jj_ctl_arb, jj_width_ctl, jj_idle_ctl
 Registers and counters  jj_regs, jj_apb_cdc
 Top level               jj_dll
