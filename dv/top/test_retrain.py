@@ -8,17 +8,6 @@ import link_build
 
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 
-# Expected failures, each with its reason
-JOINER_SHORT = pytest.mark.xfail(
-    reason="the end that joins a retrain sends 63 training sequences in all, 504 word slots, and starts its "
-           "flits, while section 5.5 of the specification asks for at least 64 sequences after its receiver "
-           "has aligned", strict=False)
-RETRAIN_CHAIN = pytest.mark.xfail(
-    reason="with lane skew of up to 8 words, the end that joins the retrain returns to training about 9 "
-           "cycles after its first flit, before the far end's first flit, without a RETRAIN message, and both "
-           "ends keep retraining once every training sequence", strict=False)
-
-
 def run(testcase, **env):
     link_build.run(testcase, **DEFAULT, module="retrain_tests",
                    extra_env={key: str(value) for key, value in env.items()})
@@ -29,7 +18,6 @@ def test_retrain_crc_burst(burst):
     run("retrain_crc_burst", JJ_BURST=burst)
 
 
-@RETRAIN_CHAIN
 def test_retrain_crc_burst_skew():
     run("retrain_crc_burst", JJ_BURST="over", JJ_SKEW="words")
 
@@ -48,7 +36,6 @@ def test_retrain_request_lost():
     run("retrain_request", JJ_WHERE="b", JJ_PHASES="traffic", JJ_LOSE=1)
 
 
-@JOINER_SHORT
 def test_retrain_training_length():
     run("retrain_request", JJ_WHERE="b", JJ_PHASES="quiet", JJ_TRAINING_MIN=1)
 
@@ -79,8 +66,6 @@ def test_retrain_window_full():
 
 
 @pytest.mark.long
-@RETRAIN_CHAIN
-@JOINER_SHORT
 @pytest.mark.parametrize("testcase,options", [
     ("retrain_crc_burst", dict(JJ_BURST="over")),
     ("retrain_request", dict(JJ_WHERE="a", JJ_PHASES="both")),

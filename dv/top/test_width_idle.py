@@ -9,12 +9,6 @@ import link_build
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
 BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
 
-# Expected failures, each with its reason
-IDLE_WIDTH_OVERLAP = pytest.mark.xfail(
-    reason="an idle decision in the cycle in which a width change becomes due lets both go ahead, so "
-           "WIDTH_REQ and the idle message leave together, where sections 8.1 and 9.1 of the specification let "
-           "only one of them through", strict=False)
-
 
 def run(testcase, build=None, **env):
     link_build.run(testcase, **(build or BUILD_4), module="width_idle_tests",
@@ -27,14 +21,12 @@ def test_width_idle_round():
 
 # The decider of the sweep is each end once, as requester and as responder,
 # and the long runs take all four with a wider sweep
-@IDLE_WIDTH_OVERLAP
 @pytest.mark.parametrize("role, end", [("requester", "a"), ("responder", "b")])
 def test_width_idle_coincide(role, end):
     run("width_idle_coincide", DEFAULT, JJ_ROLE=role, JJ_END=end, JJ_OFFSETS="-3,-2,-1,0,1,2,3")
 
 
 @pytest.mark.long
-@IDLE_WIDTH_OVERLAP
 @pytest.mark.parametrize("end", ["a", "b"])
 @pytest.mark.parametrize("role", ["requester", "responder"])
 def test_width_idle_coincide_long(role, end):
