@@ -93,9 +93,16 @@ def invert_condition(text):
     return []
 
 
+def balanced(text):
+    return text.count("(") == text.count(")")
+
+
 def swap_select(text):
     match = re.fullmatch(r"(.*\?\s*)([^?:]+?)(\s:\s)([^?:]+?)(;?)", text)
-    return [match.group(1) + match.group(4) + match.group(3) + match.group(2) + match.group(5)] if match else []
+    # An arm that closes an enclosing parenthesis is not a whole operand
+    if not match or not (balanced(match.group(2)) and balanced(match.group(4))):
+        return []
+    return [match.group(1) + match.group(4) + match.group(3) + match.group(2) + match.group(5)]
 
 
 def drop_reset(text, in_reset):
