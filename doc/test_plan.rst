@@ -47,8 +47,9 @@ Lane transmit             dv/unit/lane_tx           Striping at every width, scr
                                                     late stamp
 Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Written
                                                     every width, returning lanes beside live ones,
-                                                    faulty and lost lanes, latency, loopback from
-                                                    lane transmit
+                                                    faulty and lost lanes, the last flit before
+                                                    every lane loses lock with skew and bit
+                                                    offsets, latency, loopback from lane transmit
 FEC decoder               dv/unit/jj_fec_dec        No error, one symbol error at every position    Written
                                                     of each codeword, two or more errors, clean-
                                                     null bypass, reset in traffic, against galois
@@ -58,12 +59,19 @@ RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, dup
                                                     traffic, against a Python receiver model
 RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
                                                     after link-down, invalid descriptor
-Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written, no width
-                                                    training timeout, far end with fresh state,     or idle cases
-                                                    retrain request, triggers and timeout, reset
+Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written
+                                                    training timeout, far end with fresh state,
+                                                    retrain request, triggers and timeout, reset,
+                                                    a SW_WIDTH target swept across the idle
+                                                    decision
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
-                                                    interrupts, counters, core and APB reset
-                                                    alone, generated files up to date
+                                                    interrupts, counters, lane fault bits (W1C,
+                                                    a fault wins over a clear), core and APB
+                                                    reset alone, generated files up to date
+Retry controller before   dv/unit/replay            The retry controller clocked for 200 cycles     Written
+reset                                               with random inputs before its first reset,
+                                                    with no checker firing, then model-checked
+                                                    traffic
 ========================  ========================  ==============================================  ==================
 
 3 Top-level tests
@@ -101,12 +109,16 @@ skew_offsets               Lane skew of 0 to 8 words and random bit offsets at  
                            bring-up
 lossy                      Burst errors beyond correction, every packet recovered by     Written, long
                            replay
-long_random                Random bit errors, correctable symbols and bursts beyond      Written, long,
+long_random                Random bit errors, correctable symbols and bursts beyond      Written, long
                            correction at three rates, lane skew and bit offsets, then a
                            lost lane in each direction. Delivery exactly once and in
                            order, no failed flit released, no new flit beyond the far
                            ACK plus the window and credits within the advertised total
-                           are checked throughout, and counters after each rate (R6)     expected failure
+                           are checked throughout, counters after each rate and after
+                           the lost lanes, and RETRAINS at each end at most the
+                           injected causes (CRC failures on the wire over
+                           CRC_THRESHOLD, plus lost lanes) (R6)
+short_random               long_random with 300 packets per rate, about 20,000 cycles    Written
 lane_down                  One lane lost for 200 cycles in mid-traffic, retrain without  Written, long
                            a link-down
 mixed_depth                Builds of DEPTH 64 and 256 back to back under RX stalls       Written
@@ -148,21 +160,25 @@ bypass_read_in_flight      Model finding 6 read from its test input: rx_tready r
 width_random               SW_WIDTH steps of both ends, each direction on its own,       Written
                            under full and light load, checking TX_WIDTH, RX_WIDTH,
                            lane enables, SWITCH_SEQ at both ends and the countdown
-                           on the wire. Long runs at LANES 16, 8 and 4.
+                           on the wire. Short runs at LANES 8 (full load), LANES 4
+                           (light load) and DEPTH 64 with CLASSES 1. Long runs at
+                           LANES 16, 8 and 4.
 width_during_goback        WIDTH_REQ sent while a go-back walk resends most of the       Written
                            window (C4)
 width_selective_retry      Two losses in the reverse direction as a countdown starts,    Written
                            so that one RETRY replaces one countdown header and the
                            other waits
-width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written, every
-                           (retrain onto the new width) and the switch flit lost (R5)    header case an
-                                                                                         expected failure
+width_countdown_loss       Twenty countdown headers lost, every countdown header lost    Written
+                           (the receiver keeps the old width and RX_SWITCH, and a
+                           retrain settles the new width) and the switch flit lost (R5)
 width_returning_skew       Returning lanes with their own skew of up to 8 words, bit     Written
                            offset and lock time (R3)
 width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written
                            width kept and the far receiver dropping the lane again
-width_lane_down_countdown  An active lane lost during the countdown, the change          Written, expected
-                           abandoned by the retrain and run again                        failure
+width_lane_down_countdown  An active lane lost at countdown 20 at x16. The switch         Written
+                           completes or is cut by the far end's retrain, with one
+                           switch flit, both ends at x4 and the receive counters
+                           without the flits of the lost lane
 width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
                            and up again under full load
 idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
@@ -173,24 +189,50 @@ idle_model_case            The idle findings of the protocol models replayed fro
                            dv/tests/cases: data offered behind IDLE_REQ and before
                            IDLE_ACK (S4), a lost IDLE_ACK (S6) and crossing requests
                            with one refused
-idle_last_closing_lost     The last closing flit of either end lost after the fact, so   Written, expected
-                           the wake must repair its CREDIT (R2)                          failure
+idle_last_closing_lost     The last closing flit of either end corrupted, counted by     Written
+                           the far receiver, and its CREDIT repaired at the wake (R2)
 idle_nak                   IDLE_NAK while the far end streams, a new request after       Written
                            IDLE_TIME, then sleep
 idle_retry_cross           IDLE_REQ crossing a retry request for a lost flit (C5)        Written
 idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENTRY       Written
                            while the far end sleeps
 idle_core_reset            Core reset of one end while the other sleeps                  Written
-idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written, expected
-                           a link-down                                                   failure
-retrain                    CRC error bursts and a silent far end, with the link-layer    Not built yet
-                           state kept
+idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written
+                           a link-down, with the SEQ 0 null flits after it
+width_idle_round           At LANES 4, both ends narrow under traffic and sleep with     Written
+                           their widths kept. A target written in SLEEP does not wake
+                           the link. Each end wakes at its own width and widens after.
+                           Two rounds.
+width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written
+                           (long runs -6 to +6, all four roles) around the idle
+                           decision of the requester or the responder. Only one of
+                           them goes ahead, and the outcome turns once along the sweep
+retrain                    CRC-failure bursts one under and one over CRC_THRESHOLD, a    Written
+                           silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
+                           end, at both at once and with the RETRAIN message lost, a
+                           lost lane, and a retrain during a selective retry, a
+                           go-back walk, a width countdown and at window full. Each
+                           checks delivery, SEQ, ACK and credits across the retrain,
+                           TX_SEQ, RX_SEQ and CREDIT_HELD kept, exact RETRAINS, the
+                           RETRAIN and GO_BACK interrupts and irq at both ends, one
+                           training of at least 64 sequences within TRAIN_TIMEOUT
+                           with phy_wake_req high, and both ends ACTIVE. Long runs
+                           repeat eight of them with lane skew and bit offsets.
+status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
+                           equals the go-backs seen on the wire, and DROPPED rises on
+                           a lane drop in mid-flit and is 0 otherwise
+status_lane_fault          A lane 12 words late sets only its own LANE_FAULT bit, which  Written
+                           stays clear after the skew is fixed
+cover                      Every ordered pair of widths at LANES 16 (8 and 4 in long     Written
+                           runs), three tracked holes, a software RETRAIN_REQ, an
+                           out-of-range SW_WIDTH code and a register read in flight at
+                           a core reset, written to reach coverage bins
 register_sweep             Every mapped address of both ends read in the running link,   Written, without
                            writable fields written and read back, advertised credits     the clear and
                            clamped, unmapped reads zero, traffic afterwards              set conflicts
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
@@ -216,7 +258,7 @@ Each row of the Juja-DLL Design Review names the test that covers it. A countere
 4 Cover points
 ==============
 
-The functional cover points are listed in the table below. Line and branch coverage of the RTL is collected by make coverage, with a goal of 90% and a written reason for every exclusion. Neither the cover points nor make coverage are built yet.
+The functional cover points are listed in the table below. Line and branch coverage of the RTL and the functional bins are collected by make coverage and reported in the Juja-DLL Coverage, which lists every bin and every miss with its reason. The bins built so far cover the rows MSG, Hole tracker, Sequence, Idle and Link states in part (message types, holes, go-back causes, sequence and value wraps, idle entry, NAK and wake events, retrain causes), the width steps of the row Countdown, and the credit and packet bins of the rows Credits and Packing. The rows Reorder, Replay, FEC, Stream ports and Registers, the countdown value seen first, the state transitions and the remaining bins of the other rows are not collected yet.
 
 ======================  ================================================================
 Cover point             Bins
@@ -289,9 +331,15 @@ make elab       Built, default build
 make test       Built, unit and top-level tests
 make model      Built, both models
 make regs       Built, checks that the generated register files are current
-make mutants    Built, 30 live rows run in CI, two waived
-make coverage   Not built yet
-make formal     Not built yet
-make synth      Built, each unit and the whole block, default and layout builds
-make pnr        Not built yet
+make mutants    Built, the live rows of the table run in CI, two waived
+make coverage   Built, line, branch and functional coverage of the runs made
+                with JJ_COVERAGE=1, run in CI after make test
+make formal     Built, five proofs in CI, the FEC decoder proofs undecided and
+                kept out of the target (Juja-DLL Formal Proofs)
+make synth      Built, each unit and the whole block, default and layout builds,
+                setup and hold at both corners
+make pnr        Built for the 4-64-4 build unit by unit, not every unit laid out
+                yet (Juja-DLL Synthesis and Timing)
+make gls        Built, the routed netlist of a laid-out unit against its unit
+                testbench, not part of CI
 ==============  ==================================================================
