@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T3 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -21,8 +21,7 @@ R1   The transaction layer pauses inside a 4 KiB     High      The all-zero desc
 R2   A class runs out of credits, both replay        High      IDLE_NAK while a credit return is unsent.     Message model variant link_power_credit.
      buffers are empty and the link enters idle.               The closing flits span a full credit          Top-level tests idle_wake with the credit
      The far transaction layer frees space later,              rotation. A changed credit value or tx_wake   wake (class 0 exhausted, late release) and
-     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   idle_last_closing_lost, which fails on the
-     wakes the link. A CREDIT lost in the last                 sent first after the wake.                    merged design (README, section 4).
+     but no flit carries the return and nothing                wakes the link, and every class's CREDIT is   idle_last_closing_lost.
      flits before sleep hangs the link the same
      way.
 R3   Widening from x8 to x16 with a returning lane   High      Training words carry the wire-word count      Lane receive unit tests
@@ -64,7 +63,7 @@ R8   At x2 and 5% load a data flit comes every 21    Medium    Load is measured 
      is active in 14% of cycles, above the 12%                 SRAM figure is the access enable, and         (measure_power) at x2 and 5% load, every
      target.                                                   activity counters expose them all.            stage and bank enable.
 R9   Even and odd reorder halves of four banks each  Medium    Reorder halves use banks of 64 rows (32       make synth, unit by unit at the default
-     used 64 macros at half fill, and the block is             macros at DEPTH 256) and the replay buffer    build. make pnr not built yet.
+     used 64 macros at half fill, and the block is             macros at DEPTH 256) and the replay buffer    build. make pnr, unit by unit at 4-64-4.
      near 200,000 cells even in the smallest build.            DEPTH/64 banks. The small build is laid out
                                                                unit by unit, with each CRC engine as its
                                                                own block.
@@ -112,6 +111,27 @@ S6   B's IDLE_ACK is corrupted. B sleeps and A       High      The responder rep
      lanes that never slept, so B sees no wake, and            Other CONTROL requests repeat every           plan_idle_answer, plan_answer_hold and
      A's training timeout takes the link down and              RETRY_TIMEOUT until answered, and a retrain   plan_ctrl_repeat. Top-level test
      loses A's accepted packets.                               raises phy_wake_req.                          idle_model_case with model_idle_ack_lost.
+T1   After a CRC burst both ends retrain with lane   High      The far end's first flit is the first flit    Top-level tests retrain (crc_burst_skew,
+     skew. Each end counts its 64 sequences from               framed after a training word of the current   training_length and the long runs with lane
+     its own alignment, so one end finishes first,             training, and an end that finishes first      skew), short_random, and the long run
+     while far flits sent before the far training              waits for it in INIT or ACTIVE. The CRC       long_random with RETRAINS bounded by the
+     are still being framed. One of them was taken             window and the health timer restart with      injected causes.
+     as the far end's first flit, the far training             each training, and a RETRAIN message or
+     words that followed then read as a new retrain            request that arrives during a retrain starts
+     trigger, and the two ends retrained once every            no other. Only sequences sent as training
+     training sequence.                                        count towards the 64.
+T2   A width target changes in the cycle of an idle  Medium    A change starts in the cycle after it         Top-level tests width_idle_coincide, swept
+     decision. The change arms its countdown after             becomes due, so an idle decision in the due   over -3 to +3 cycles at each role, and
+     idle is agreed, so one more WIDTH_SWITCH                  cycle refuses it. A change that became due    width_idle_round. Power manager unit test
+     header leaves in IDLE_ENTRY and the far end               earlier is in progress, no idle request is    sweeping SW_WIDTH across the idle decision.
+     sleeps with a change half done.                           made and a far request gets IDLE_NAK. A
+                                                               refused software target is made after the
+                                                               wake.
+T3   The far end's lanes stop for SLEEP while the    Medium    Every word that a lane took while it was up   Top-level test idle_last_closing_lost. Lane
+     last closing flit is still in the alignment               is received. A lane keeps its alignment and   receive unit test
+     stages of lane receive. phy_rx_lane_up low                deskew for 9 valid words after                last_flit_before_lanes_stop, with skew and
+     cleared the lane at once, so the flit was                 phy_rx_lane_up falls and then aligns afresh.  bit offsets.
+     dropped and counted nowhere.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review
