@@ -92,5 +92,13 @@ synth-%:
 synth-parts-%:
 	BUILD_DIR=$(BUILD_DIR) syn/synth.sh parts $*
 
+# ASAP7 layout of each unit in turn, then the results table
+PNR_BUILD ?= 4-64-4
+
 pnr:
-	@echo "make $@: not built yet" >&2; exit 1
+	-$(MAKE) --no-print-directory -k -j1 \
+	  $$(BUILD_DIR=$(BUILD_DIR) syn/pnr.sh units $(PNR_BUILD) | sed 's/^/pnr-/')
+	BUILD_DIR=$(BUILD_DIR) syn/pnr.sh table $(PNR_BUILD)
+
+pnr-%:
+	BUILD_DIR=$(BUILD_DIR) syn/pnr.sh $*.$(PNR_BUILD)

@@ -6,8 +6,9 @@
 # Clocks
 # ============================================================================
 
-# Times are in picoseconds, the unit of the ASAP7 libraries
-set core_period 1875.0
+# Times are in picoseconds, the unit of the ASAP7 libraries. The layout
+# flow takes its ABC delay target from the line that sets clk_period.
+set clk_period 1875.0
 set apb_period  10000.0
 
 # A unit has clk, the top level has core_clk and apb_clk
@@ -16,7 +17,7 @@ if {[llength [get_ports -quiet core_clk]]} {
 } else {
   set core_port clk
 }
-create_clock -name core_clk -period $core_period [get_ports $core_port]
+create_clock -name core_clk -period $clk_period [get_ports $core_port]
 
 if {[llength [get_ports -quiet apb_clk]]} {
   create_clock -name apb_clk -period $apb_period [get_ports apb_clk]
@@ -42,7 +43,7 @@ set output_max  0.30
 # both clocks. It stands for the hold time and clock skew of the capturing
 # flop, which do not grow with a slower clock, so 1% of the APB period
 # (100 ps) would be no real receiver's requirement.
-set output_min  [expr {-0.01 * $core_period}]
+set output_min  [expr {-0.01 * $clk_period}]
 
 # Ports of one direction that match any pattern (keep 1) or none (keep 0)
 proc ports_matching {direction patterns keep} {
@@ -80,7 +81,7 @@ proc constrain_ports {clock period inputs outputs} {
   }
 }
 
-constrain_ports core_clk $core_period $core_inputs $core_outputs
+constrain_ports core_clk $clk_period $core_inputs $core_outputs
 if {[llength [get_clocks -quiet apb_clk]]} {
   constrain_ports apb_clk $apb_period $apb_inputs $apb_outputs
 }

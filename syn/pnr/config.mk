@@ -1,0 +1,62 @@
+# ============================================================================
+# config.mk : ASAP7 layout settings of one jj_dll unit
+# ============================================================================
+
+# Unit module and build, set on the command line
+UNIT  ?= jj_power_mgr
+BUILD ?= 4-64-4
+
+JJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+JJ_SIZE := $(subst -, ,$(BUILD))
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# The RAM wrapper is swapped for its macro mapping, as in synthesis
+export VERILOG_FILES := $(addprefix $(JJ_ROOT)/,$(patsubst rtl/common/jj_sram_sp.sv,syn/jj_sram_sp_macro.sv,\
+                          $(shell cat $(JJ_ROOT)/rtl/jj_dll.f)))
+export VERILOG_TOP_PARAMS = LANES $(word 1,$(JJ_SIZE)) DEPTH $(word 2,$(JJ_SIZE)) \
+                            CLASSES $(word 3,$(JJ_SIZE))
+export SDC_FILE           = $(JJ_ROOT)/syn/constraints.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+# A unit's interface ports become flat ports named like the synthesis
+# netlist (lane.tx_switch_arm). The interfaces take their default
+# parameters there, which match the build only while CLASSES is 4.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+# ============================================================================
+# Libraries and corners
+# ============================================================================
+
+JJ_MACRO = fakeram7_64x256
+
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/$(JJ_MACRO).lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(JJ_MACRO).lib
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 2
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
