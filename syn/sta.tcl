@@ -1,10 +1,15 @@
 # ============================================================================
-# sta.tcl : Slow-corner timing report of a synthesized netlist
+# sta.tcl : Two-corner timing report of a synthesized netlist
 # ============================================================================
 
+# Slow corner (WC) and fast corner (BC)
 suppress_msg 1212
+define_corners WC BC
 foreach lib $env(STA_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $env(STA_FAST_LIBS) {
+  read_liberty -corner BC $lib
 }
 foreach netlist $env(STA_NETLISTS) {
   read_verilog $netlist
@@ -118,8 +123,8 @@ foreach cell [get_cells -hierarchical *] {
 }
 
 # A netlist with no timed path of a kind reports none for that slack
-proc slack_text {delay} {
-  set slack [sta::worst_slack_cmd $delay]
+proc slack_text {delay corner} {
+  set slack [sta::worst_slack_scene [sta::find_scene $corner] $delay]
   if {abs($slack) > 1.0} {
     return none
   }
@@ -129,5 +134,5 @@ proc slack_text {delay} {
 if {![llength $depths]} {
   set depths none
 }
-puts [format "RESULT %d %d %.1f %s %s %s" $cells $macros $area [slack_text max] [slack_text min] \
-  [lindex $depths 0]]
+puts [format "RESULT %d %d %.1f %s %s %s %s %s" $cells $macros $area [slack_text max WC] \
+  [slack_text min WC] [slack_text max BC] [slack_text min BC] [lindex $depths 0]]

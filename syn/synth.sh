@@ -33,18 +33,25 @@ mkdir -p "$dir" "$root/lib"
 # Libraries
 # ============================================================================
 
-# Slow-corner RVT libraries, unpacked once, and the RAM macro
+# RVT libraries of the slow (SS) and fast (FF) corners, unpacked once, and
+# the RAM macro. Synthesis maps to the slow libraries.
 platform=$FLOW_HOME/platforms/asap7
 nldm=$platform/lib/NLDM
 macro=fakeram7_64x256
 libs=("$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+fast_libs=("$nldm/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib")
 for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
+  SIMPLE_RVT_SS_nldm_211120 AO_RVT_FF_nldm_211120 INVBUF_RVT_FF_nldm_220122 \
+  OA_RVT_FF_nldm_211120 SIMPLE_RVT_FF_nldm_211120; do
   if [[ ! -s $root/lib/$lib.lib ]]; then
     zcat "$nldm/asap7sc7p5t_$lib.lib.gz" >"$root/lib/$lib.lib.$$"
     mv "$root/lib/$lib.lib.$$" "$root/lib/$lib.lib"
   fi
-  libs+=("$root/lib/$lib.lib")
+  if [[ $lib == *_FF_* ]]; then
+    fast_libs+=("$root/lib/$lib.lib")
+  else
+    libs+=("$root/lib/$lib.lib")
+  fi
 done
 macro_lib=$nldm/$macro.lib
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
@@ -94,27 +101,31 @@ fi
 
 # A run that did not finish, or that misses setup or hold, fails the target
 if [[ $mode == table ]]; then
-  format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-6s %-6s %s\n'
-  rule=(==================== ================ ======== ====== ========== ========= ========= ====== ====== ==========)
+  format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-9s %-9s %-6s %-6s %s\n'
+  rule=(==================== ================ ======== ====== ========== ========= ========= ========= \
+    ========= ====== ====== ==========)
   {
     printf "$format" "${rule[@]}"
-    printf "$format" Unit Module Cells Macros 'Area um2' 'Setup ps' 'Hold ps' Depth 'Time s' Result
+    printf "$format" Unit Module Cells Macros 'Area um2' 'Setup ps' 'Hold ps' 'BC setup' 'BC hold' \
+      Depth 'Time s' Result
     printf "$format" "${rule[@]}"
     for run in $(awk '{ print $1 }' "$dir/units") jj_dll whole; do
       if [[ -s $dir/$run/row ]]; then
-        read -r name status module cells macros area setup hold levels seconds <"$dir/$run/row"
+        read -r name status module cells macros area setup hold fast_setup fast_hold levels seconds \
+          <"$dir/$run/row"
       else
-        read -r name status module cells macros area setup hold levels seconds <<<"$run missing - - - - - - - -"
+        read -r name status module cells macros area setup hold fast_setup fast_hold levels seconds \
+          <<<"$run missing - - - - - - - - - -"
       fi
       if [[ $status == done ]]; then
         status=met
-        for slack in "$setup" "$hold"; do
+        for slack in "$setup" "$hold" "$fast_setup" "$fast_hold"; do
           [[ $slack == none || $slack =~ ^-?[0-9]+\.[0-9]$ ]] || status=failed
           [[ $status == met && $slack == -* ]] && status=violated
         done
       fi
-      printf "$format" "$name" "$module" "$cells" "$macros" "$area" "$setup" "$hold" "$levels" \
-        "$seconds" "$status"
+      printf "$format" "$name" "$module" "$cells" "$macros" "$area" "$setup" "$hold" "$fast_setup" \
+        "$fast_hold" "$levels" "$seconds" "$status"
     done
     printf "$format" "${rule[@]}"
   } | tee "$dir/results.rst"
@@ -224,7 +235,7 @@ fi
 # Run and result row
 # ============================================================================
 
-export STA_LIBS="${libs[*]} $macro_lib" STA_NETLISTS="$netlists" STA_TOP=$top STA_MACRO=$macro
+export STA_LIBS="${libs[*]} $macro_lib" STA_FAST_LIBS="${fast_libs[*]} $macro_lib" STA_NETLISTS="$netlists" STA_TOP=$top STA_MACRO=$macro
 start=$(date +%s)
 rc=0
 timeout "${SYNTH_LIMIT:-25m}" bash -c "$commands && sta -no_init -exit syn/sta.tcl >$out/sta.log 2>&1" || rc=$?
@@ -232,10 +243,12 @@ status=done
 ((rc == 124)) && status=unfinished
 ((rc != 0 && rc != 124)) && status=failed
 
-# One row: run, status, module, cells, macros, area, setup, hold, depth, time
-result=$(awk '/^RESULT/ { print $2, $3, $4, $5, $6, $7 }' "$out/sta.log" 2>/dev/null || true)
+# One row: run, status, module, cells, macros, area, setup and hold at the
+# slow and at the fast corner, depth, time
+result=$(awk '/^RESULT/ && NF == 9 { print $2, $3, $4, $5, $6, $7, $8, $9 }' "$out/sta.log" \
+  2>/dev/null || true)
 [[ $status == done && -z $result ]] && status=failed
-[[ $status == done ]] || result="- - - - - -"
+[[ $status == done ]] || result="- - - - - - - -"
 echo "$unit $status ${top%%\$*} $result $(($(date +%s) - start))" | tee "$out/row"
 exit
 }
