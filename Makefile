@@ -21,7 +21,7 @@ LINT_RUNS := $(BUILDS)
 ELAB_RUNS := $(ELAB_BUILDS)
 endif
 
-.PHONY: lint elab test mutants long measure tables regs format model synth pnr
+.PHONY: lint elab test mutants long measure tables regs format model synth pnr gls
 
 # ============================================================================
 # Checks run by CI
@@ -102,3 +102,14 @@ pnr:
 
 pnr-%:
 	BUILD_DIR=$(BUILD_DIR) syn/pnr.sh $*.$(PNR_BUILD)
+
+# Routed netlists of the laid-out units on their own testbenches, outside CI
+gls:
+	@units=$$(ls -d $(BUILD_DIR)/pnr/$(PNR_BUILD)/*/results/asap7/*/base/6_final.v 2>/dev/null | \
+	  awk -F/ '{ print $$(NF-2) }'); \
+	[[ -n $$units ]] || { echo "make gls: no unit is laid out at $(PNR_BUILD)" >&2; exit 1; }; \
+	failed=; for unit in $$units; do $(MAKE) --no-print-directory gls-$$unit || failed+=" $$unit"; done; \
+	[[ -z $$failed ]] || { echo "make gls: failed:$$failed" >&2; exit 1; }
+
+gls-%:
+	BUILD_DIR=$(BUILD_DIR) syn/gls.py $* $(PNR_BUILD)

@@ -51,6 +51,91 @@ if [[ $mode == run ]]; then
     DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit" BUILD="$build" \
     NUM_CORES="${PNR_CORES:-2}" >flow.log 2>&1) || rc=$?
   echo "$rc $(($(date +%s) - start))" >"$out/exit"
+
+  # The commit of the sources, marked when they differ from it. A copy made
+  # with git archive names its commit in .commit.
+  if commit=$(git rev-parse --short HEAD 2>/dev/null); then
+    git diff --quiet HEAD -- rtl syn || commit+=-modified
+  else
+    commit=$(cat .commit 2>/dev/null || echo unknown)
+  fi
+  echo "$commit" >"$out/commit"
+  mode=row
+fi
+
+# ============================================================================
+# Result row
+# ============================================================================
+
+# One row: unit, result, commit, cells, macros, area, utilization, setup
+# and hold slack at WC and at BC, DRC count, power at WC and at BC, time.
+# A missing report or a line that does not parse fails the row.
+if [[ $mode == row ]]; then
+  out=$dir/$unit
+  python3 - "$out" "$unit" <<'PYTHON' | tee "$out/row"
+import json, re, sys
+from pathlib import Path
+out, unit = Path(sys.argv[1]), sys.argv[2]
+reports = out / "reports/asap7" / unit / "base"
+logs = out / "logs/asap7" / unit / "base"
+rc, seconds = (out / "exit").read_text().split()
+commit = (out / "commit").read_text().strip() if (out / "commit").is_file() else "-"
+try:
+    final = json.loads((logs / "6_report.json").read_text())
+    route = json.loads((logs / "5_2_route.json").read_text())
+    finish = (reports / "6_finish.rpt").read_text()
+    markers = (reports / "5_route_drc.rpt").read_text().count("violation type:")
+    drc = int(route["detailedroute__route__drc_errors"])
+    assert markers == drc, "DRC report and route metric differ"
+    cells = int(final["finish__design__instance__count__stdcell"])
+    macros = int(final["finish__design__instance__count__macros"])
+    area = float(final["finish__design__instance__area"])
+    utilization = 100 * float(final["finish__design__instance__utilization"])
+    slack = {}
+    for corner, delay, value in re.findall(r"^corner (\w+) (max|min) worst slack (\S+)$", finish, re.M):
+        slack[corner, delay] = float(value)
+    power = dict(re.findall(r"^Corner: (\w+)\n(?:(?!Corner:).*\n)*?Total +\S+ +\S+ +\S+ +(\S+)", finish, re.M))
+    slacks = [slack[corner, delay] for corner in ("WC", "BC") for delay in ("max", "min")]
+    powers = [1e3 * float(power[corner]) for corner in ("WC", "BC")]
+except (OSError, KeyError, ValueError, AssertionError) as error:
+    print(unit, "failed" if rc != "0" else "unparsed", commit, *["-"] * 12, seconds)
+    print(f"pnr: {unit}: {error!r}", file=sys.stderr)
+    sys.exit(0)
+met = rc == "0" and drc == 0 and min(slacks) >= 0
+print(unit, "pass" if met else "failed" if rc != "0" else "violated", commit, cells, macros,
+      f"{area:.1f}", f"{utilization:.1f}", *[f"{value:.1f}" for value in slacks], drc,
+      *[f"{value:.3f}" for value in powers], seconds)
+PYTHON
+  [[ $(awk '{ print $2 }' "$out/row") == pass ]]
+  exit
+fi
+
+# ============================================================================
+# Results table
+# ============================================================================
+
+# Every unit of the build, laid out or not, and a failure on any unit that
+# did not pass
+if [[ $mode == table ]]; then
+  format='%-16s %-8s %-8s %-7s %-6s %-9s %-6s %-8s %-8s %-8s %-8s %-5s %-8s %-8s %s\n'
+  rule=(================ ======== ======== ======= ====== ========= ====== ======== ======== ======== \
+    ======== ===== ======== ======== ======)
+  {
+    printf "$format" "${rule[@]}"
+    printf "$format" Unit Result Commit Cells Macros 'Area um2' 'Util %' 'WC setup' 'WC hold' \
+      'BC setup' 'BC hold' DRC 'WC mW' 'BC mW' 'Time s'
+    printf "$format" "${rule[@]}"
+    for unit in $(BUILD_DIR=${BUILD_DIR:-build} "$0" units "$build"); do
+      if [[ -s $dir/$unit/row ]]; then
+        printf "$format" $(cat "$dir/$unit/row")
+      else
+        printf "$format" "$unit" 'not run' - - - - - - - - - - - - -
+      fi
+    done
+    printf "$format" "${rule[@]}"
+  } | tee "$dir/results.rst"
+  ! grep -Eq '^\S+ +(failed|violated|unparsed|not run) ' "$dir/results.rst"
+  exit
 fi
 
 exit

@@ -4,6 +4,7 @@
 
 import hashlib
 import os
+import re
 from pathlib import Path
 
 import cocotb_tools.runner
@@ -34,6 +35,23 @@ def read_file_list(file_list):
     return sources, includes
 
 
+def gate_sources(files, gate):
+    """Sources with one unit's RTL replaced by its gate-level netlist.
+
+    The folder holds the unit's module name, the netlist and a wrapper with
+    the RTL ports of the unit (made by the gate-level flow). Bound checkers
+    look inside the RTL, so they are left out.
+    """
+    unit = (gate / "unit").read_text().strip()
+    defines = re.compile(rf"^\s*module\s+{unit}\b", re.MULTILINE)
+    kept = [path for path in files
+            if not path.name.endswith("_chk.sv") and not defines.search(path.read_text())]
+    if len(kept) == len(files):
+        raise FileNotFoundError(f"no source of this test defines {unit}")
+    netlists = sorted(gate.glob("*.v"))
+    return kept + netlists + [gate / "wrapper.sv"], ["-Wno-fatal"]
+
+
 def run(
     toplevel,
     test_module,
@@ -57,7 +75,7 @@ def run(
     seed = int(os.environ.get("JJ_SEED", seed or DEFAULT_SEED))
     item = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
     key = repr((item, toplevel, test_module, sorted(parameters.items()),
-                sorted(defines.items()), timing, tuple(extra_args)))
+                sorted(defines.items()), timing, tuple(extra_args), os.environ.get("JJ_GATE")))
     tag = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / os.environ.get("JJ_BUILD_DIR", "build/sim") / f"{toplevel}-{tag}"
 
@@ -67,6 +85,10 @@ def run(
         files += list_sources
         includes += list_includes
     files += [ROOT / source for source in sources]
+    gate = os.environ.get("JJ_GATE")
+    if gate:
+        files, gate_args = gate_sources(files, Path(gate))
+        extra_args = (*extra_args, *gate_args)
 
     # Split the C++ build jobs between the pytest-xdist workers
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))

@@ -60,3 +60,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(JJ_ROOT)/syn/pnr/corners.tcl

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gls.py : Gate-level runs of laid-out units on their testbenches
+# ============================================================================
+"""Usage: syn/gls.py UNIT [BUILD] or syn/gls.py all [BUILD]"""
+
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/nonexistent"))
+PLATFORM = FLOW_HOME / "platforms" / "asap7"
+BUILD_DIR = ROOT / os.environ.get("BUILD_DIR", "build")
+
+# Testbench case of each unit at 4-64-4. A case is picked whose sizes match
+# the build wherever the test offers a choice.
+CASES = {
+    "jj_power_mgr": ("dv/unit/power_mgr/test_power_mgr.py", "test_power_mgr[4]"),
+    "jj_replay_buf": ("dv/unit/replay/test_jj_replay_buf.py", "test_jj_replay_buf[64]"),
+    "jj_credit_mgr": ("dv/unit/credit_mgr/test_credit_mgr.py", "test_credit_mgr[4]"),
+    "jj_msg_sched": ("dv/unit/jj_msg_sched/test_jj_msg_sched.py", "test_jj_msg_sched[4]"),
+    "jj_apb_cdc": ("dv/unit/regs/test_regs.py", "test_regs[4-64-1]"),
+    "jj_reset_sync": ("dv/unit/common/test_jj_reset_sync.py", "test_jj_reset_sync[2]"),
+    "jj_clock_gate": ("dv/unit/common/test_jj_clock_gate.py", "test_jj_clock_gate"),
+    "jj_fec_dec": ("dv/unit/jj_fec_dec/test_jj_fec_dec.py", "test_jj_fec_dec"),
+    "jj_rx_unpack": ("dv/unit/rx_unpack/test_rx_unpack.py", "test_rx_unpack[4]"),
+    "jj_lane_rx": ("dv/unit/lane_rx/test_jj_lane_rx.py", "test_jj_lane_rx[4]"),
+    "jj_lane_tx": ("dv/unit/lane_tx/test_jj_lane_tx.py", "test_jj_lane_tx[4]"),
+    "jj_rx_check": ("dv/unit/rx_check/test_rx_check.py", "test_rx_check[64]"),
+    "jj_tx_packer": ("dv/unit/tx_packer/test_tx_packer.py", "test_tx_packer[4]"),
+    "jj_flit_builder": ("dv/unit/jj_flit_builder/test_jj_flit_builder.py", "test_jj_flit_builder"),
+}
+
+LIBRARIES = [
+    "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+    "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+]
+
+# The macro as the platform's behavioural models describe it: a read in
+# every enabled cycle, old data on a write, unknown data when not enabled.
+# The platform model ORs the write data into the old word, which no RAM
+# does, so the write here replaces it.
+MACRO_MODEL = """module fakeram7_64x256 (
+    output reg  [255:0] rd_out,
+    input       [  5:0] addr_in,
+    input               we_in,
+    input       [255:0] wd_in,
+    input               clk,
+    input               ce_in
+);
+  reg [255:0] mem[0:63];
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+endmodule
+"""
+
+
+def rtl_header(unit):
+    """Module header of the unit's RTL, up to the end of its port list."""
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        lines = path.read_text().splitlines()
+        for first, line in enumerate(lines):
+            if re.match(rf"\s*module\s+{unit}\b", line):
+                last = next(index for index in range(first, len(lines))
+                            if re.match(r"\s*\);\s*$", lines[index]))
+                return "\n".join(lines[first:last])
+    raise SystemExit(f"gls: no RTL module {unit}")
+
+
+def prepare(unit, build):
+    """Flattened netlist, macro model and RTL-port wrapper of one unit."""
+    base = BUILD_DIR / "pnr" / build / unit / "results" / "asap7" / unit / "base"
+    netlist = base / "6_final.v"
+    if not netlist.is_file():
+        raise SystemExit(f"gls: {unit} has no routed netlist at {build}")
+    gate = BUILD_DIR / "gls" / build / unit
+    gate.mkdir(parents=True, exist_ok=True)
+    for old in gate.glob("*.v"):
+        old.unlink()
+
+    # Cells become their Liberty functions, so Verilator runs the netlist
+    libraries = " ".join(str(PLATFORM / "lib" / "NLDM" / name) for name in LIBRARIES)
+    macro_lib = PLATFORM / "lib" / "NLDM" / "fakeram7_64x256.lib"
+    script = f"""
+read_liberty -ignore_miss_func {libraries}
+read_liberty -lib {macro_lib}
+read_verilog {netlist}
+hierarchy -check -top {unit}
+flatten
+opt_clean -purge
+rename {unit} {unit}_gate
+write_verilog -noattr {gate / "netlist.v"}
+"""
+    (gate / "flatten.ys").write_text(script)
+    subprocess.run(["yosys", "-q", "-l", str(gate / "yosys.log"), "-s", str(gate / "flatten.ys")],
+                   check=True, env={**os.environ, "TMPDIR": "/tmp"}, stdout=subprocess.DEVNULL)
+    text = (gate / "netlist.v").read_text()
+    if "fakeram7_64x256" in text:
+        (gate / "macro.v").write_text(MACRO_MODEL)
+
+    # Ports of the netlist, connected to the RTL ports by name
+    header = re.search(rf"module {unit}_gate\s*\((.*?)\);", text, re.DOTALL)
+    ports = [port.strip() for port in header.group(1).split(",")]
+    connections = ",\n".join(f"      .{port} ({port.lstrip(chr(92))})" for port in ports)
+    (gate / "wrapper.sv").write_text(
+        f"{rtl_header(unit)}\n);\n\n  {unit}_gate u_gate (\n{connections}\n  );\n\nendmodule\n")
+    (gate / "unit").write_text(unit + "\n")
+    return gate
+
+
+def main():
+    unit = sys.argv[1]
+    build = sys.argv[2] if len(sys.argv) > 2 else "4-64-4"
+    if unit not in CASES:
+        raise SystemExit(f"gls: no testbench case for {unit}")
+    test, case = CASES[unit]
+    gate = prepare(unit, build)
+    environment = {**os.environ, "JJ_GATE": str(gate), "JJ_BUILD_DIR": str(BUILD_DIR / "gls" / build / "sim")}
+    result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider",
+                             f"{test}::{case}", "-q"], cwd=ROOT, env=environment)
+    sys.exit(result.returncode)
+
+
+if __name__ == "__main__":
+    main()
