@@ -98,7 +98,7 @@ try:
     slacks = [slack[corner, delay] for corner in ("WC", "BC") for delay in ("max", "min")]
     powers = [1e3 * float(power[corner]) for corner in ("WC", "BC")]
 except (OSError, KeyError, ValueError, AssertionError) as error:
-    print(unit, "failed" if rc != "0" else "unparsed", commit, *["-"] * 12, seconds)
+    print(unit, "failed" if rc != "0" else "unparsed", commit, *["-"] * 11, seconds)
     print(f"pnr: {unit}: {error!r}", file=sys.stderr)
     sys.exit(0)
 met = rc == "0" and drc == 0 and min(slacks) >= 0
