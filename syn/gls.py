@@ -30,6 +30,7 @@ CASES = {
     "jj_lane_rx": ("dv/unit/lane_rx/test_jj_lane_rx.py", "test_jj_lane_rx[4]"),
     "jj_lane_tx": ("dv/unit/lane_tx/test_jj_lane_tx.py", "test_jj_lane_tx[4]"),
     "jj_rx_check": ("dv/unit/rx_check/test_rx_check.py", "test_rx_check[64]"),
+    "jj_reorder_buf": ("dv/unit/rx_check/test_rx_check.py", "test_rx_check[64]"),
     "jj_tx_packer": ("dv/unit/tx_packer/test_tx_packer.py", "test_tx_packer[4]"),
     "jj_flit_builder": ("dv/unit/jj_flit_builder/test_jj_flit_builder.py", "test_jj_flit_builder"),
 }
