@@ -55,11 +55,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION = 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The reset synchronizer and the clock gate are a few cells, and a core
+# sized from their area is narrower than one pitch of the M5 and M6 straps
+ifneq ($(filter jj_reset_sync jj_clock_gate,$(UNIT)),)
+export DIE_AREA          = 0 0 16 16
+export CORE_AREA         = 2 2 14 14
+else
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+endif
 
 # ============================================================================
 # Reports
