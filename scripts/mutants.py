@@ -61,7 +61,7 @@ UNITS = {
     "jj_rx_unpack": ("rx_unpack", "dv/unit/rx_unpack/test_rx_unpack.py::test_rx_unpack[4]"),
     "jj_power_mgr": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
     "jj_ctl_arb": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_idle.py::test_idle_nak"),
-    "jj_width_ctl": ("power_mgr", "dv/top/test_width.py::test_width_random[full]"),
+    "jj_width_ctl": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_width.py::test_width_auto"),
     "jj_idle_ctl": ("power_mgr", "dv/top/test_idle.py::test_idle_wake[beat] dv/top/test_idle.py::test_idle_nak"),
     "jj_apb_cdc": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
     "jj_regs": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
@@ -338,7 +338,7 @@ def run_one(row, files, timeout, jobs):
         return "survived", elapsed, row["line"]
 
     # A failure counts as a kill only if a simulation ran, never for a build error
-    simulated = [log for log in (copy / "build" / "sim").glob("*/*.log") if log.name != "build.log"]
+    simulated = [log for log in (copy / "build").rglob("*.log") if log.name != "build.log"]
     if code == 1 and simulated:
         return "killed", elapsed, row["line"]
     return "build error", elapsed, row["line"]
