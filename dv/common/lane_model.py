@@ -96,11 +96,12 @@ def destripe(words, width):
 # ============================================================================
 
 
-def ts_build(lane, wcount, width_code, depth_code, reseed, live):
+def ts_build(lane, wcount, width_code, depth_code, reseed, live, aligned=0):
     fields = (lane & 0x1F) | ((wcount & 0x1F) << 5) | ((width_code & 7) << 10)
     fields |= (depth_code & 3) << 13
     fields |= (reseed & 1) << 15
     fields |= (live & 1) << 16
+    fields |= (aligned & 1) << 17
     check = ~fields & 0xFFFFFFFF
     return TS_SYNC | (fields << 64) | (check << 96)
 
@@ -119,7 +120,8 @@ def ts_fields(word):
         "depth": (fields >> 13) & 3,
         "reseed": (fields >> 15) & 1,
         "live": (fields >> 16) & 1,
-        "reserved": fields >> 17,
+        "aligned": (fields >> 17) & 1,
+        "reserved": fields >> 18,
     }
 
 
@@ -192,11 +194,12 @@ class LaneTransmitter:
     no flit is part sent. next_flit is called at every flit slot.
     """
 
-    def __init__(self, lanes, next_flit, depth=256, live=0):
+    def __init__(self, lanes, next_flit, depth=256, live=0, aligned=0):
         self.lanes = lanes
         self.next_flit = next_flit
         self.depth = depth
         self.live = live
+        self.aligned = aligned
         self.train = set()
         self.flits = False
         self.width = 2
@@ -222,7 +225,7 @@ class LaneTransmitter:
         for lane in range(self.lanes):
             if lane in self.train_now:
                 out.append(ts_build(lane, self.wcount, WIDTH_CODES[self.width_now],
-                                    DEPTH_CODES[self.depth], reseed, self.live))
+                                    DEPTH_CODES[self.depth], reseed, self.live, self.aligned))
                 if reseed:
                     self.scrambler[lane] = scr_seed(lane)
                 continue

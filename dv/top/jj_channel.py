@@ -202,13 +202,15 @@ def training_fields(word):
         "depth": (fields >> 13) & 0x3,
         "reseed": (fields >> 15) & 1,
         "live": (fields >> 16) & 1,
-        "reserved": (fields >> 17) & 0x7FFF,
+        "aligned": (fields >> 17) & 1,
+        "reserved": (fields >> 18) & 0x3FFF,
     }
 
 
-def training_word(lane, wcount, width_code, depth_code, reseed, live):
+def training_word(lane, wcount, width_code, depth_code, reseed, live, aligned=0):
     fields = (lane & 0x1F) | ((wcount & 0x1F) << 5) | ((width_code & 7) << 10)
     fields |= ((depth_code & 3) << 13) | ((reseed & 1) << 15) | ((live & 1) << 16)
+    fields |= (aligned & 1) << 17
     return TS_SYNC | (fields << 64) | ((~fields & 0xFFFFFFFF) << 96)
 
 

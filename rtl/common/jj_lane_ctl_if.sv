@@ -9,6 +9,7 @@ interface jj_lane_ctl_if;
   width_e                            tx_width;
   logic        [      MAX_LANES-1:0] tx_train;
   logic                              tx_live;
+  logic                              tx_aligned;
   depth_code_e                       tx_depth;
   logic                              tx_flits;
 
@@ -26,6 +27,7 @@ interface jj_lane_ctl_if;
   logic        [WIDTH_CODE_BITS-1:0] rx_ts_width;
   depth_code_e                       rx_ts_depth;
   logic                              rx_ts_live;
+  logic                              rx_ts_aligned;
 
   // Receive width switch: after a grant, trusted countdown headers place the
   // switch flit, rx_switch marks the destriper's change to rx_width_next and
@@ -41,6 +43,7 @@ interface jj_lane_ctl_if;
       output tx_width,
       output tx_train,
       output tx_live,
+      output tx_aligned,
       output tx_depth,
       output tx_flits,
       output tx_width_next,
@@ -53,6 +56,7 @@ interface jj_lane_ctl_if;
       input rx_ts_width,
       input rx_ts_depth,
       input rx_ts_live,
+      input rx_ts_aligned,
       output rx_width_next,
       output rx_switch_arm,
       input rx_switch_placed,
@@ -64,6 +68,7 @@ interface jj_lane_ctl_if;
       input tx_width,
       input tx_train,
       input tx_live,
+      input tx_aligned,
       input tx_depth,
       input tx_flits,
       input tx_width_next,
@@ -78,6 +83,7 @@ interface jj_lane_ctl_if;
       output rx_ts_width,
       output rx_ts_depth,
       output rx_ts_live,
+      output rx_ts_aligned,
       input rx_width_next,
       input rx_switch_arm,
       output rx_switch_placed,

@@ -265,7 +265,8 @@ package jj_pkg;
   // Fields of a training word. Bits 127:96 are the complement of 95:64.
   typedef struct packed {
     logic [31:0]                check;
-    logic [14:0]                reserved;
+    logic [13:0]                reserved;
+    logic                       aligned;
     logic                       live;
     logic                       reseed;
     depth_code_e                depth;
@@ -278,17 +279,18 @@ package jj_pkg;
   function automatic word_t ts_build(
       input logic [LANE_ID_BITS-1:0] lane, input logic [WCOUNT_BITS-1:0] wcount,
       input logic [WIDTH_CODE_BITS-1:0] width, input depth_code_e depth, input logic reseed,
-      input logic live);
+      input logic live, input logic aligned);
     ts_word_t ts;
-    ts.sync     = TS_SYNC;
-    ts.lane     = lane;
-    ts.wcount   = wcount;
-    ts.width    = width;
-    ts.depth    = depth;
-    ts.reseed   = reseed;
-    ts.live     = live;
+    ts.sync = TS_SYNC;
+    ts.lane = lane;
+    ts.wcount = wcount;
+    ts.width = width;
+    ts.depth = depth;
+    ts.reseed = reseed;
+    ts.live = live;
+    ts.aligned = aligned;
     ts.reserved = '0;
-    ts.check    = ~{ts.reserved, ts.live, ts.reseed, ts.depth, ts.width, ts.wcount, ts.lane};
+    ts.check    = ~{ts.reserved, ts.aligned, ts.live, ts.reseed, ts.depth, ts.width, ts.wcount, ts.lane};
     return word_t'(ts);
   endfunction
 

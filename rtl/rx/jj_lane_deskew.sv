@@ -28,6 +28,7 @@ module jj_lane_deskew
     output logic        [WIDTH_CODE_BITS-1:0] ts_width,
     output depth_code_e                       ts_depth,
     output logic                              ts_live,
+    output logic                              ts_aligned,
     output logic        [          LANES-1:0] skew_fault
 );
 
@@ -67,14 +68,16 @@ module jj_lane_deskew
       ts_lanes <= '0;
       ts_width <= '0;
       ts_depth <= DEPTH_64;
-      ts_live  <= 1'b0;
+      ts_live    <= 1'b0;
+      ts_aligned <= 1'b0;
     end else begin
       ts_valid <= in_valid && any_ts;
       ts_lanes <= in_valid ? is_ts : '0;
       if (in_valid && any_ts) begin
         ts_width <= fields[first].width;
         ts_depth <= fields[first].depth;
-        ts_live  <= fields[first].live;
+        ts_live    <= fields[first].live;
+        ts_aligned <= fields[first].aligned;
       end
     end
   end

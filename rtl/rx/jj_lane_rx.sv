@@ -218,6 +218,7 @@ module jj_lane_rx
       .ts_width  (ctl.rx_ts_width),
       .ts_depth  (ctl.rx_ts_depth),
       .ts_live   (ctl.rx_ts_live),
+      .ts_aligned(ctl.rx_ts_aligned),
       .skew_fault(skew_fault)
   );
 

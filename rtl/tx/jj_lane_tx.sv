@@ -280,7 +280,8 @@ module jj_lane_tx
 
     always_comb begin
       if (train[lane]) begin
-        lane_word = ts_build(LANE_ID_BITS'(lane), wcount, width, ctl.tx_depth, reseed, ctl.tx_live);
+        lane_word = ts_build(LANE_ID_BITS'(lane), wcount, width, ctl.tx_depth, reseed, ctl.tx_live,
+                             ctl.tx_aligned);
       end else if (flits && (LANE_ID_BITS + 1)'(lane) < width_lanes(width)) begin
         lane_word = flit_word ^ scr_bits(scrambler);
       end else begin

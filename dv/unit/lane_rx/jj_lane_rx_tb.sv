@@ -24,6 +24,7 @@ module jj_lane_rx_tb
     input logic [WIDTH_CODE_BITS-1:0] tx_width,
     input logic [      MAX_LANES-1:0] tx_train,
     input logic                       tx_live,
+    input logic                       tx_aligned,
     input logic [                1:0] tx_depth,
     input logic                       tx_flits,
 
@@ -55,6 +56,7 @@ module jj_lane_rx_tb
     output logic [WIDTH_CODE_BITS-1:0] rx_ts_width,
     output logic [                1:0] rx_ts_depth,
     output logic                       rx_ts_live,
+    output logic                       rx_ts_aligned,
 
     output logic [LANES-1:0] ts_lanes,
     output logic             ts_framed,
@@ -82,6 +84,7 @@ module jj_lane_rx_tb
   assign ctl.tx_width        = width_e'(tx_width);
   assign ctl.tx_train        = tx_train;
   assign ctl.tx_live         = tx_live;
+  assign ctl.tx_aligned      = tx_aligned;
   assign ctl.tx_depth        = depth_code_e'(tx_depth);
   assign ctl.tx_flits        = tx_flits;
   assign ctl.rx_width        = width_e'(rx_width);
@@ -104,6 +107,7 @@ module jj_lane_rx_tb
   assign rx_ts_width         = ctl.rx_ts_width;
   assign rx_ts_depth         = ctl.rx_ts_depth;
   assign rx_ts_live          = ctl.rx_ts_live;
+  assign rx_ts_aligned       = ctl.rx_ts_aligned;
 
   jj_lane_tx #(
       .LANES(LANES)

@@ -87,7 +87,7 @@ class Harness:
     def drive_idle(self):
         dut = self.dut
         for name in ("enc_valid", "enc_flit", "enc_replay", "stamp_ack", "stamp_msg", "tx_train",
-                     "tx_flits", "tx_live", "tx_depth", "phy_tx_strobe", "phy_rx_valid", "phy_rx_data",
+                     "tx_flits", "tx_live", "tx_aligned", "tx_depth", "phy_tx_strobe", "phy_rx_valid", "phy_rx_data",
                      "rx_switch_arm", "peer_valid", "peer_hdr"):
             getattr(dut, name).value = 0
         dut.tx_width.value = 1
@@ -159,7 +159,8 @@ class Harness:
             assert self.resync or self.lossy, "flit dropped while every data lane was ready"
         if int(dut.rx_ts_valid.value):
             self.stats["ts"] += 1
-            self.last_ts = (int(dut.rx_ts_width.value), int(dut.rx_ts_depth.value), int(dut.rx_ts_live.value))
+            self.last_ts = (int(dut.rx_ts_width.value), int(dut.rx_ts_depth.value), int(dut.rx_ts_live.value),
+                            int(dut.rx_ts_aligned.value))
         if int(dut.u_lane_rx.u_deskew.hold.value):
             self.stats["hold"] += 1
         fault = int(dut.lane_fault.value)
@@ -174,7 +175,7 @@ class PeerHarness(Harness):
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed)
-        self.peer = lm.LaneTransmitter(self.lanes, self.next_flit, depth=128, live=1)
+        self.peer = lm.LaneTransmitter(self.lanes, self.next_flit, depth=128, live=1, aligned=1)
         self.sent_cycle = collections.deque()
         self.latency = collections.Counter()
 
@@ -263,7 +264,7 @@ async def offsets_and_skew_at_every_width(dut):
         await harness.set_skews(range(lanes))
         await harness.train(width)
         await harness.run(800)
-        assert harness.last_ts == (lm.WIDTH_CODES[width], lm.DEPTH_CODES[128], 1)
+        assert harness.last_ts == (lm.WIDTH_CODES[width], lm.DEPTH_CODES[128], 1, 1)
         harness.peer.flits = False
         harness.peer.train = lane_set(mask(width))
         await harness.run(40)
@@ -933,6 +934,7 @@ class LoopHarness(Harness):
         dut.tx_width.value = lm.WIDTH_CODES[self.tx_width]
         dut.tx_depth.value = lm.DEPTH_CODES[64]
         dut.tx_live.value = 0
+        dut.tx_aligned.value = 1
         dut.phy_rx_lane_up.value = self.lane_up
         dut.rx_width.value = lm.WIDTH_CODES[self.rx_width]
         if self.wire and self.wire[0][0] == self.cycle:
@@ -999,7 +1001,7 @@ async def loopback_at_every_width(dut):
         harness.tx_train = mask(width)
         await harness.run(60)
         assert not harness.sent, f"{len(harness.sent)} stamped flits not received"
-        assert harness.last_ts == (lm.WIDTH_CODES[width], lm.DEPTH_CODES[64], 0)
+        assert harness.last_ts == (lm.WIDTH_CODES[width], lm.DEPTH_CODES[64], 0, 1)
     dut._log.info("stats %s", dict(harness.stats))
     assert harness.stats["flits"] > 500
 

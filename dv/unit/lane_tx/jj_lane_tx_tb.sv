@@ -26,6 +26,7 @@ module jj_lane_tx_tb
     input logic [WIDTH_CODE_BITS-1:0] tx_width,
     input logic [      MAX_LANES-1:0] tx_train,
     input logic                       tx_live,
+    input logic                       tx_aligned,
     input logic [                1:0] tx_depth,
     input logic                       tx_flits,
 
@@ -62,6 +63,7 @@ module jj_lane_tx_tb
   assign ctl.tx_width      = width_e'(tx_width);
   assign ctl.tx_train      = tx_train;
   assign ctl.tx_live       = tx_live;
+  assign ctl.tx_aligned    = tx_aligned;
   assign ctl.tx_depth      = depth_code_e'(tx_depth);
   assign ctl.tx_flits      = tx_flits;
   assign ctl.tx_width_next = width_e'(tx_width_next);

@@ -124,6 +124,7 @@ class Harness:
         self.lane_en = 0
         self.depth = 256
         self.live = 0
+        self.aligned = 0
         self.link_down = 0
         self.after_down = False
         self.strobe_before = 0
@@ -170,6 +171,7 @@ class Harness:
         dut.tx_switch_arm.value = 0
         dut.tx_depth.value = 0
         dut.tx_live.value = 0
+        dut.tx_aligned.value = 0
 
     async def reset(self, cycles):
         for _ in range(cycles):
@@ -216,6 +218,7 @@ class Harness:
         dut.tx_switch_arm.value = self.arm
         dut.tx_depth.value = lm.DEPTH_CODES[self.depth]
         dut.tx_live.value = self.live
+        dut.tx_aligned.value = self.aligned
 
         await ReadOnly()
         take = int(dut.stamp_take.value)
@@ -395,12 +398,14 @@ async def traffic_at_every_width(dut):
         harness.width = width
         harness.depth = harness.rng.choice([64, 128, 256])
         harness.live = harness.rng.randrange(2)
+        harness.aligned = harness.rng.randrange(2)
         await harness.run(40)
         fields = harness.wire.last_ts[0]
         assert fields is not None, "no training word on lane 0"
         assert fields["width"] == lm.WIDTH_CODES[width]
         assert fields["depth"] == lm.DEPTH_CODES[harness.depth]
         assert fields["live"] == harness.live
+        assert fields["aligned"] == harness.aligned
 
         # Flits while spare lanes keep training, at several loads
         harness.flits = 1

@@ -25,6 +25,7 @@ module jj_pkg_tb
     input  logic   [                1:0] ts_depth,
     input  logic                         ts_reseed,
     input  logic                         ts_live,
+    input  logic                         ts_aligned,
     output word_t                        ts_word,
     output logic                         ts_valid,
     input  word_t                        ts_probe,
@@ -53,7 +54,7 @@ module jj_pkg_tb
   assign seed_out = scr_seed(ts_lane);
 
   assign ts_word = ts_build(
-      ts_lane, ts_wcount, ts_width, depth_code_e'(ts_depth), ts_reseed, ts_live
+      ts_lane, ts_wcount, ts_width, depth_code_e'(ts_depth), ts_reseed, ts_live, ts_aligned
   );
   assign ts_valid = ts_is_valid(ts_word);
   assign ts_probe_valid = ts_is_valid(ts_probe);

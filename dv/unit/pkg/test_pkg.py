@@ -168,6 +168,7 @@ async def training_word(dut):
             "ts_depth": rng.randrange(3),
             "ts_reseed": rng.randrange(2),
             "ts_live": rng.randrange(2),
+            "ts_aligned": rng.randrange(2),
         }
         for name, value in fields.items():
             getattr(dut, name).value = value
@@ -181,6 +182,8 @@ async def training_word(dut):
         assert (info >> 13) & 0x3 == fields["ts_depth"]
         assert (info >> 15) & 0x1 == fields["ts_reseed"]
         assert (info >> 16) & 0x1 == fields["ts_live"]
+        assert (info >> 17) & 0x1 == fields["ts_aligned"]
+        assert info >> 18 == 0
         assert word >> 96 == info ^ 0xFFFFFFFF
         assert int(dut.ts_valid.value) == 1
 
