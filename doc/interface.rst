@@ -444,11 +444,13 @@ Bits     Field     Content
 79       RESEED    1 in the last word of a training sequence, after which the
                    lane's scrambler restarts from its seed
 80       LIVE      The sender holds link-layer state from before this training
-95:81    Reserved  Zero
+81       ALIGNED   The sender's receiver has aligned and deskewed lanes 0 to
+                   Wp-1 in this training (section 5.5)
+95:82    Reserved  Zero
 127:96   CHECK     Bitwise complement of bits 95:64
 =======  ========  =============================================================
 
-A word is a training word when its SYNC field matches and its CHECK field is the complement of bits 95:64. A receiver reads DEPTH code 3 as 64. As an example, lane 3 with WCOUNT 9, width x16, DEPTH 256, RESEED 1 and LIVE 1 sends 0xFFFE2EDC0001D123B4E21D876A39C5F0.
+A word is a training word when its SYNC field matches and its CHECK field is the complement of bits 95:64. A receiver reads DEPTH code 3 as 64. As an example, lane 3 with WCOUNT 9, width x16, DEPTH 256, RESEED 1, LIVE 1 and ALIGNED 0 sends 0xFFFE2EDC0001D123B4E21D876A39C5F0.
 
 5.4 Wire-word count and alignment
 ---------------------------------
@@ -473,14 +475,14 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. The training of an end is complete when its receiver has aligned and deskewed lanes 0 to Wp-1, the far end's LIVE equals its own, and it has sent at least 64 further training sequences since both became true. The end then starts its first flit at the next sequence boundary on every lane.
+2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and N sequences have ended since all of these became true, the sequence in progress counting as the first. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
-An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time, and the 64 sequences (512 word slots) give the far receiver ample time to align. If the far receiver has still not aligned, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
+An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
 A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit.
 
-The two ends complete their training at different times, because each counts its 64 sequences from its own alignment. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
+The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
 
 6 Link states
 =============
@@ -706,7 +708,7 @@ An end in SLEEP wakes the link on any of the following:
 - phy_wake_det is high.
 - RETRAIN_REQ is written.
 
-A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
+A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The wake training is the short realignment of section 5.5, which completes 8 sequences after both receivers are aligned. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
 
 10 Retrain and link-down
 ========================

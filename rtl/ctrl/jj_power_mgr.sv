@@ -96,6 +96,7 @@ module jj_power_mgr
 
   localparam int unsigned PHASE_BITS = $clog2(TS_SEQ_WORDS);
   localparam int unsigned TRAIN_SEQUENCES = 64;
+  localparam int unsigned WAKE_SEQUENCES = 8;
   localparam int unsigned COUNT_BITS = $clog2(TRAIN_SEQUENCES + 1);
   localparam int unsigned LANES_CODE = $clog2(LANES);
 
@@ -136,6 +137,8 @@ module jj_power_mgr
   depth_code_e                       peer_depth_q;
   logic                              peer_live;
   logic                              peer_ts;
+  logic                              peer_aligned;
+  logic                              aligned_mark;
   logic                              peer_framed;
   logic                              peer_flits;
   logic        [     PHASE_BITS-1:0] phase;
@@ -194,24 +197,34 @@ module jj_power_mgr
   // Training words of the far end
   // ==========================================================================
 
-  logic             peer_width_ok;
-  logic [LANES-1:0] peer_mask;
-  logic             own_live;
-  logic             train_ready;
-  logic             peer_fresh;
-  logic             final_sequence;
+  logic                  peer_width_ok;
+  logic [     LANES-1:0] peer_mask;
+  logic                  own_live;
+  logic                  own_aligned;
+  logic                  train_ready;
+  logic                  count_ready;
+  logic                  peer_fresh;
+  logic                  final_sequence;
+  logic [COUNT_BITS-1:0] last_sequence;
 
   assign own_live = state != STATE_TRAIN;
   assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
       peer_width <= WIDTH_CODE_BITS'(LANES_CODE);
   assign peer_mask = LANES'(width_mask(width_clamp(peer_width, LANES), LANES));
-  assign train_ready   = peer_ts && peer_width_ok && peer_live == own_live &&
-      (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
+  assign own_aligned = peer_ts && peer_width_ok && (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
+  assign train_ready = own_aligned && peer_live == own_live;
 
   // A LIVE training word of fresh state while this end holds live state
   assign peer_fresh = training && own_live && lane.rx_ts_valid && !lane.rx_ts_live && !peer_flits;
 
-  assign final_sequence = training && train_ready && sequences >= COUNT_BITS'(TRAIN_SEQUENCES - 1);
+  // Short wake run
+  // The two receivers align at different times after SLEEP, so a wake counts
+  // its short run only once the far end's ALIGNED mark has arrived as well.
+  // The later receiver is then aligned before either end stops training.
+  assign count_ready = train_ready && (state != STATE_WAKE || peer_aligned);
+  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES - 1) :
+      COUNT_BITS'(TRAIN_SEQUENCES - 1);
+  assign final_sequence = training && count_ready && sequences >= last_sequence;
 
   // ==========================================================================
   // Triggers
@@ -610,15 +623,21 @@ module jj_power_mgr
   // retrain trigger.
   always_ff @(posedge clk) begin
     if (rst || start_training) begin
-      peer_ts     <= 1'b0;
-      peer_framed <= 1'b0;
-      peer_flits  <= 1'b0;
-      sequences   <= '0;
-      train_timer <= '0;
+      peer_ts      <= 1'b0;
+      peer_aligned <= 1'b0;
+      aligned_mark <= 1'b0;
+      peer_framed  <= 1'b0;
+      peer_flits   <= 1'b0;
+      sequences    <= '0;
+      train_timer  <= '0;
     end else begin
       if (training && lane.rx_ts_valid) begin
         peer_ts <= 1'b1;
       end
+      if (training && lane.rx_ts_valid && lane.rx_ts_aligned) begin
+        peer_aligned <= 1'b1;
+      end
+      aligned_mark <= training && own_aligned;
       if (peer_ts && rx_ts_framed) begin
         peer_framed <= 1'b1;
       end
@@ -627,7 +646,7 @@ module jj_power_mgr
       end
       // An end that joins a retrain can see the far training before its own
       // first training word, so only sequences sent as training count
-      if (!training || !train_ready) begin
+      if (!training || !count_ready) begin
         sequences <= '0;
       end else if (sequence_end && lane_training && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
         sequences <= sequences + 1'b1;
@@ -697,6 +716,7 @@ module jj_power_mgr
   assign lane.tx_width = tx_width;
   assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
   assign lane.tx_live = own_live;
+  assign lane.tx_aligned = aligned_mark;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;
   assign lane.rx_width = width_clamp(peer_width, LANES);

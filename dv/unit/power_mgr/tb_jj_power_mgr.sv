@@ -36,6 +36,7 @@ module tb_jj_power_mgr
     output logic [          2:0] tx_width,
     output logic [MAX_LANES-1:0] tx_train,
     output logic                 tx_live,
+    output logic                 tx_aligned,
     output logic [          1:0] tx_depth,
     output logic                 tx_flits,
     output logic [          2:0] rx_width,
@@ -44,6 +45,7 @@ module tb_jj_power_mgr
     input  logic [          2:0] rx_ts_width,
     input  logic [          1:0] rx_ts_depth,
     input  logic                 rx_ts_live,
+    input  logic                 rx_ts_aligned,
     input  logic [    LANES-1:0] rx_ts_lanes,
     input  logic                 rx_ts_framed,
     input  logic                 rx_flit,
@@ -109,6 +111,7 @@ module tb_jj_power_mgr
   assign tx_width                 = lane.tx_width;
   assign tx_train                 = lane.tx_train;
   assign tx_live                  = lane.tx_live;
+  assign tx_aligned               = lane.tx_aligned;
   assign tx_depth                 = lane.tx_depth;
   assign tx_flits                 = lane.tx_flits;
   assign rx_width                 = lane.rx_width;
@@ -117,6 +120,7 @@ module tb_jj_power_mgr
   assign lane.rx_ts_width         = rx_ts_width;
   assign lane.rx_ts_depth         = depth_code_e'(rx_ts_depth);
   assign lane.rx_ts_live          = rx_ts_live;
+  assign lane.rx_ts_aligned       = rx_ts_aligned;
   assign tx_width_next            = lane.tx_width_next;
   assign tx_switch_arm            = lane.tx_switch_arm;
   assign lane.tx_switch           = tx_switch;

@@ -34,6 +34,7 @@ CTL_INIT_DONE, CTL_WIDTH_REQ, CTL_WIDTH_GRANT, CTL_WIDTH_SWITCH = 1, 2, 3, 4
 CTL_IDLE_REQ, CTL_IDLE_ACK, CTL_IDLE_NAK, CTL_RETRAIN = 5, 6, 7, 8
 
 TRAIN_SEQUENCES = 64
+WAKE_SEQUENCES = 8
 SEQUENCE_WORDS = 8
 ALIGN_CYCLES = 150
 DATAPATH_DRAIN = 8
@@ -70,6 +71,11 @@ class Peer:
     def reset(self, live=0):
         self.state = "train"
         self.live = live
+        self.wake = False
+        self.aligned = False
+        self.dut_mark = False
+        self.dut_tail = False
+        self.align_cycles = ALIGN_CYCLES
         self.train_cycles = 0
         self.heard_dut = 0
         self.sequences = 0
@@ -93,26 +99,42 @@ class Peer:
         if train:
             self.dut_ts_cycles += 1
             self.dut_live = int(dut.tx_live.value)
+            self.dut_mark |= bool(int(dut.tx_aligned.value))
         if not self.sending_training():
+            self.aligned = False
             return
         self.train_cycles += 1
-        aligned = self.dut_ts_cycles >= ALIGN_CYCLES
-        if aligned and self.dut_live == self.live:
+        self.aligned = self.dut_ts_cycles >= self.align_cycles
+        # A wake counts its short run once the DUT's ALIGNED mark is seen
+        ready = self.aligned and self.dut_live == self.live
+        needed = TRAIN_SEQUENCES
+        if self.wake:
+            ready = ready and self.dut_mark
+            needed = WAKE_SEQUENCES
+        if ready:
             if strobe:
                 self.word += 1
                 if self.word % SEQUENCE_WORDS == 0:
                     self.sequences += 1
-            if self.sequences >= TRAIN_SEQUENCES and self.word % SEQUENCE_WORDS == 0:
+            if self.sequences >= needed and self.word % SEQUENCE_WORDS == 0:
                 self.state = "init" if self.state == "train" else "active"
                 self.dut_ts_cycles = 0
+                self.dut_tail = True
+                self.wake = False
         else:
             self.sequences = 0
+
+    def mark(self):
+        """ALIGNED field of the far training words."""
+        return int(self.aligned)
 
     def dut_starts_training(self):
         """Training words from the DUT in place of flits start a far retrain."""
         if self.state in ("init", "active"):
             self.state = "retrain"
             self.live = 1
+            self.wake = False
+            self.dut_mark = False
             self.sequences = 0
             self.train_cycles = 0
 
@@ -177,6 +199,7 @@ class PowerBench:
         dut.rx_ts_width.value = 0
         dut.rx_ts_depth.value = 0
         dut.rx_ts_live.value = 0
+        dut.rx_ts_aligned.value = 0
         dut.rx_ts_lanes.value = 0
         dut.rx_ts_framed.value = 0
         dut.rx_flit.value = 0
@@ -221,7 +244,11 @@ class PowerBench:
 
         # Far receiver
         active_train = int(dut.tx_train.value) & lane_mask(int(dut.tx_width.value))
-        if active_train and int(dut.tx_live.value) and peer.state in ("init", "active"):
+        # DUT training words still arriving after the far end completed are
+        # the tail of the same training and start no far retrain
+        if not active_train:
+            peer.dut_tail = False
+        if active_train and int(dut.tx_live.value) and peer.state in ("init", "active") and not peer.dut_tail:
             peer.dut_starts_training()
         peer.observe(dut, strobe)
         if tx_flits and not int(dut.tx_train.value):
@@ -243,6 +270,7 @@ class PowerBench:
         dut.rx_ts_width.value = peer.width
         dut.rx_ts_depth.value = peer.depth
         dut.rx_ts_live.value = peer.live
+        dut.rx_ts_aligned.value = peer.mark()
         dut.phy_tx_strobe.value = int(strobe)
         dut.phy_rx_lane_up.value = self.lane_up
 
@@ -883,6 +911,8 @@ def far_wakes(bench):
     peer.silent = False
     peer.state = "retrain"
     peer.live = 1
+    peer.wake = True
+    peer.dut_mark = False
     peer.sequences = 0
     peer.train_cycles = 0
     peer.dut_ts_cycles = 0
@@ -960,6 +990,34 @@ async def idle_request_and_every_wake(dut):
         assert bench.state() == WAKE, f"no wake on {name}"
         await wake_to_active(bench, own)
         assert bench.counts["idle_exit"] == count
+    assert bench.events["retrain"] == 0 and bench.events["link_down"] == 0
+
+
+@cocotb.test()
+async def wake_waits_for_far_mark(dut):
+    """A wake whose far receiver aligns late keeps training until the far
+    ALIGNED mark arrives, and completes at the eighth sequence boundary after
+    it."""
+    bench = PowerBench(dut, 36)
+    await idle_up(bench)
+    await request_to_sleep(bench)
+    bench.force = {"tx_wake": 1}
+    await bench.step()
+    bench.force = {}
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 100, "wake training")
+    far_wakes(bench)
+    bench.peer.align_cycles = 1500
+    await bench.run_until(lambda: int(dut.tx_aligned.value) == 1, 400, "own ALIGNED mark")
+    assert bench.rx_aligned_cycles >= ALIGN_CYCLES
+    await bench.run_until(lambda: bench.peer.mark() == 1, 1500, "far ALIGNED mark")
+    assert bench.state() == WAKE and int(dut.tx_train.value) != 0
+    marked = bench.cycle
+    await bench.run_until(lambda: bench.state() == ACTIVE, 200, "ACTIVE after the far mark")
+    # Eight boundaries of 8 strobes each, with one cycle in 16 without a strobe
+    elapsed = bench.cycle - marked
+    assert (WAKE_SEQUENCES - 1) * SEQUENCE_WORDS <= elapsed <= WAKE_SEQUENCES * SEQUENCE_WORDS * 16 // 15 + 4, elapsed
+    await bench.run(2000)
+    assert bench.state() == ACTIVE
     assert bench.events["retrain"] == 0 and bench.events["link_down"] == 0
 
 
