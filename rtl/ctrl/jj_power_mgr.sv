@@ -221,8 +221,10 @@ module jj_power_mgr
   // The two receivers align at different times after SLEEP, so a wake counts
   // its short run only once the far end's ALIGNED mark has arrived as well.
   // The later receiver is then aligned before either end stops training.
+  // The first sequence end counted can close a partial sequence, so a wake
+  // counts one end more to send WAKE_SEQUENCES whole sequences.
   assign count_ready = train_ready && (state != STATE_WAKE || peer_aligned);
-  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES - 1) :
+  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES) :
       COUNT_BITS'(TRAIN_SEQUENCES - 1);
   assign final_sequence = training && count_ready && sequences >= last_sequence;
 

@@ -996,8 +996,7 @@ async def idle_request_and_every_wake(dut):
 @cocotb.test()
 async def wake_waits_for_far_mark(dut):
     """A wake whose far receiver aligns late keeps training until the far
-    ALIGNED mark arrives, and completes at the eighth sequence boundary after
-    it."""
+    ALIGNED mark arrives, and completes after 8 further whole sequences."""
     bench = PowerBench(dut, 36)
     await idle_up(bench)
     await request_to_sleep(bench)
@@ -1013,9 +1012,11 @@ async def wake_waits_for_far_mark(dut):
     assert bench.state() == WAKE and int(dut.tx_train.value) != 0
     marked = bench.cycle
     await bench.run_until(lambda: bench.state() == ACTIVE, 200, "ACTIVE after the far mark")
-    # Eight boundaries of 8 strobes each, with one cycle in 16 without a strobe
+    # At least 8 whole sequences of 8 strobes, and at most one partial
+    # sequence more, with one cycle in 16 without a strobe
     elapsed = bench.cycle - marked
-    assert (WAKE_SEQUENCES - 1) * SEQUENCE_WORDS <= elapsed <= WAKE_SEQUENCES * SEQUENCE_WORDS * 16 // 15 + 4, elapsed
+    longest = (WAKE_SEQUENCES + 1) * SEQUENCE_WORDS * 16 // 15 + 4
+    assert WAKE_SEQUENCES * SEQUENCE_WORDS <= elapsed <= longest, elapsed
     await bench.run(2000)
     assert bench.state() == ACTIVE
     assert bench.events["retrain"] == 0 and bench.events["link_down"] == 0
