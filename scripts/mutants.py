@@ -50,17 +50,19 @@ UNITS = {
     "jj_replay_buf": ("replay", "dv/unit/replay/test_jj_replay_buf.py::test_jj_replay_buf[256]"),
     "jj_retry_ctrl": ("replay", "dv/unit/replay/test_jj_retry_ctrl.py::test_jj_retry_ctrl[256]"),
     "jj_lane_tx": ("lane_tx", "dv/unit/lane_tx/test_jj_lane_tx.py::test_jj_lane_tx[16]"),
+    "jj_lane_fifo": ("lane_tx", "dv/unit/lane_tx/test_jj_lane_tx.py::test_jj_lane_tx[16]"),
     "jj_lane_align": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
     "jj_lane_deskew": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
     "jj_lane_rx": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
     "jj_fec_dec": ("jj_fec_dec", "dv/unit/jj_fec_dec/test_jj_fec_dec.py::test_jj_fec_dec"),
     "jj_rx_check": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
     "jj_reorder_buf": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
+    "jj_reorder_queue": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
     "jj_rx_unpack": ("rx_unpack", "dv/unit/rx_unpack/test_rx_unpack.py::test_rx_unpack[4]"),
     "jj_power_mgr": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_ctl_arb": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_width_ctl": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
-    "jj_idle_ctl": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
+    "jj_ctl_arb": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_idle.py::test_idle_nak"),
+    "jj_width_ctl": ("power_mgr", "dv/top/test_width.py::test_width_random[full]"),
+    "jj_idle_ctl": ("power_mgr", "dv/top/test_idle.py::test_idle_wake[beat] dv/top/test_idle.py::test_idle_nak"),
     "jj_apb_cdc": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
     "jj_regs": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
 }
@@ -214,13 +216,29 @@ def random_stream(seed, size=1 << 20):
     return path
 
 
+def changed_lines(relative, since):
+    """Line numbers of relative that differ from revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", relative], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows, ci_units = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = {}
     for path in rtl_files():
         relative = str(path.relative_to(ROOT))
+        if args.files and relative not in args.files:
+            continue
+        changed = changed_lines(relative, args.since) if args.since else None
         for number, code, kind, variants in candidates(path):
+            if changed is not None and number not in changed:
+                continue
             pool[f"{relative}:{number}"] = (relative, number, code, kind, variants)
 
     listing = WORK / "candidates.txt"
@@ -228,11 +246,17 @@ def draw(args):
     order = subprocess.run(["shuf", f"--random-source={random_stream(args.seed)}", str(listing)],
                            check=True, capture_output=True, text=True).stdout.split()
 
-    quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    # A draw over named files takes the first lines of either kind, because a
+    # small control block may have no datapath line at all
+    if args.files:
+        quota = {"control": args.count, "datapath": args.count}
+    else:
+        quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    drawn = 0
     next_id = len(rows) + 1
     for key in order:
         relative, number, code, kind, variants = pool[key]
-        if quota[kind] == 0 or (relative, code) in taken:
+        if drawn == args.count or quota[kind] == 0 or (relative, code) in taken:
             continue
         operators = sorted({name for name, _ in variants})
         pick = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16)
@@ -244,6 +268,7 @@ def draw(args):
                      "test": test, "status": "pending"})
         taken.add((relative, code))
         quota[kind] -= 1
+        drawn += 1
         next_id += 1
     write_table(rows, ci_units)
     print(f"{TABLE.relative_to(ROOT)}: {len(rows)} rows")
@@ -292,7 +317,8 @@ def run_one(row, files, timeout, jobs):
     env.pop("JJ_BUILD_DIR", None)
     start = time.monotonic()
     with (copy / "pytest.log").open("w") as log:
-        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                                    *row["test"].split()],
                                    cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -350,6 +376,8 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default=SEED)
+    draw_parser.add_argument("--files", nargs="*", default=[], help="draw only from these RTL files")
+    draw_parser.add_argument("--since", help="draw only from lines changed since this revision")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("-j", "--jobs", type=int, default=2)

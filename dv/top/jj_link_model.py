@@ -318,6 +318,7 @@ class WireChecker:
         self.far_ack = SEQ_MOD - 1
         self.tx = LinkCounters()
         self.rx = LinkCounters()
+        self.down_at = None
         self.reset_epoch()
 
     def reset_epoch(self):
@@ -342,9 +343,31 @@ class WireChecker:
 
     def epoch(self, live):
         """Training seen on the wire. LIVE 0 means the sender's state is fresh."""
+        if self.down_at is not None and live:
+            self.error(f"wire flit {self.down_at}: null SEQ 0 of a link-down, then training with LIVE = 1")
+        self.down_at = None
         if not live:
             self.reset_epoch()
         self.since_credit = {}
+
+    def _link_down(self, record, header):
+        """A null flit that restarts SEQ at 0, as a sender does after its link-down.
+
+        The sender's own training with LIVE = 0 must follow before any data
+        flit, which confirms the link-down.
+        """
+        if header["data"]:
+            if self.down_at is not None:
+                self.error(f"wire flit {record.index}: data flit after the null SEQ 0 of a link-down "
+                           f"(wire flit {self.down_at}) and before training")
+            return
+        if header["seq"] or self.down_at is not None:
+            return
+        backwards = self.last_ack is not None and distance(header["ack"], self.last_ack) > SEQ_MOD // 2
+        if self.next_new or backwards:
+            self.down_at = record.index
+            self.next_new = 0
+            self.last_ack = None
 
     def far_header(self, header):
         """A trusted header from the far end (reverse direction)."""
@@ -358,9 +381,13 @@ class WireChecker:
             self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
         outcome = record.outcome if record.corrupted else FecOutcome()
         trusted = not outcome.crc_fail
-        self.rx.corrected += outcome.corrected
-        self.rx.uncorrectable += int(outcome.uncorrectable)
-        self.rx.crc_fail += int(outcome.crc_fail)
+        if not outcome.dropped:
+            self.rx.corrected += outcome.corrected
+            self.rx.uncorrectable += int(outcome.uncorrectable)
+            self.rx.crc_fail += int(outcome.crc_fail)
+
+        # Null flits between a link-down and the training that follows it
+        self._link_down(record, header)
 
         # ACK order
         ack = header["ack"]
@@ -870,6 +897,10 @@ class LaneWords:
 COUNTDOWN_START = 31
 SWITCH_WCOUNT_ALIGN = 8
 
+# Headers that may pass between a countdown cut by a retrain and the RETRAIN
+# message: overdue CREDITs of every class and pending RETRYs go first
+STOP_SLACK = 8
+
 
 class WidthMonitor:
     """Predicts widths and SWITCH_SEQ of one direction and checks the countdown.
@@ -878,8 +909,9 @@ class WidthMonitor:
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
     with at most one RETRY in place of a count, and the switch flit starts at
     a wire-word count that is a multiple of 8. The sender records the SEQ of
-    the switch flit, and the receiver that of the first trusted flit from the
-    switch flit on.
+    the switch flit. A receiver that trusted a countdown header records that
+    of the first trusted flit from the switch flit on, and one that trusted
+    none keeps the old width and its old RX_SWITCH.
     """
 
     def __init__(self, name, tap):
@@ -892,12 +924,15 @@ class WidthMonitor:
         self.retries = 0
         self.switch_index = None
         self.switches = []
-        self.tx_switch = None
-        self.rx_switch = None
+        self.tx_switch = 0
+        self.rx_switch = 0
         self.rx_switch_pending = False
+        self.placed = False
+        self.unseen = 0
         self.countdowns = []
         self.abandoned = 0
         self.retry_in_countdown = 0
+        self.stopped = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -911,9 +946,13 @@ class WidthMonitor:
         if self.count is not None:
             self.abandoned += 1
         self.count = None
+        self.stopped = None
         self.switch_index = None
         self.rx_switch_pending = False
-        if not live:
+
+        # A core reset also trains with LIVE = 0, so SWITCH_SEQ is unknown
+        # afterwards unless no switch flit was ever sent
+        if not live and self.switches:
             self.tx_switch = self.rx_switch = None
 
     def grant(self, width):
@@ -925,6 +964,23 @@ class WidthMonitor:
         trusted = not (record.corrupted and record.outcome.crc_fail)
         if kind == "WIDTH_REQ":
             self.requested = fields["arg"]
+        # A retrain stops the countdown, and its RETRAIN or training words
+        # must follow within STOP_SLACK flits (section 8.4)
+        if self.stopped is not None:
+            text, left, switch = self.stopped
+            if kind == "RETRAIN":
+                self.stopped = None
+            elif kind == "WIDTH_SWITCH" and switch:
+                self.stopped = (text, left, False)
+            elif left <= 1 or kind == "WIDTH_SWITCH":
+                self.error(text)
+                self.stopped = None
+            else:
+                self.stopped = (text, left - 1, switch)
+            return
+        if self.count is not None and kind == "RETRAIN":
+            self.count = None
+            self.abandoned += 1
         if self.count is not None:
             self.count -= 1
             if kind == "RETRY":
@@ -933,7 +989,13 @@ class WidthMonitor:
                 if self.retries > 1:
                     self.error(f"wire flit {record.index}: second RETRY in one countdown")
             elif kind != "WIDTH_SWITCH" or fields["arg"] != self.count:
-                self.error(f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due")
+                self.stopped = (f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due, "
+                                f"and no retrain follows", STOP_SLACK, True)
+                self.count = None
+                self.abandoned += 1
+                return
+            else:
+                self.placed |= trusted
             if self.count == 1:
                 self.switch_index = record.index + 1
                 self.count = None
@@ -945,6 +1007,7 @@ class WidthMonitor:
                            f"with grant {self.granted}")
             self.count = fields["arg"]
             self.retries = 0
+            self.placed = trusted
             self.countdowns.append(record.index)
             if self.count == 1:
                 self.switch_index = record.index + 1
@@ -964,7 +1027,8 @@ class WidthMonitor:
                                f"{self.requested}")
             self.switches.append(record.index)
             self.tx_switch = record.seq
-            self.rx_switch_pending = True
+            self.rx_switch_pending = self.placed
+            self.unseen += int(not self.placed)
         if self.rx_switch_pending and trusted:
             self.rx_switch = record.seq
             self.rx_switch_pending = False
@@ -981,11 +1045,14 @@ class IdleMonitor:
     IDLE_REQ and IDLE_ACK ride on null flits only. A requester sends no new
     data flit from its IDLE_REQ until an IDLE_NAK is on the far wire or its
     lanes train again, and a responder none from its IDLE_ACK until it
-    trains again. Each trusted IDLE_REQ draws at most one IDLE_NAK.
+    trains again. Over the same span an end sends no WIDTH_REQ or
+    WIDTH_SWITCH, and no countdown of its own is running when it sends
+    either message. Each trusted IDLE_REQ draws at most one IDLE_NAK.
     """
 
-    def __init__(self, checkers, stale_window=120):
+    def __init__(self, checkers, stale_window=120, widths=None):
         self.checkers = checkers
+        self.widths = widths
         self.stale_window = stale_window
         self.nak_cycle = {name: None for name in checkers}
         self.errors = []
@@ -1026,6 +1093,10 @@ class IdleMonitor:
         if new and self.holding[name] is not None:
             self.error(f"{name}: new data flit SEQ {record.seq} (wire flit {record.index}) after its "
                        f"{self.holding[name]}")
+        if kind in ("WIDTH_REQ", "WIDTH_SWITCH") and self.holding[name] is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} after its {self.holding[name]}")
+        if kind in ("IDLE_REQ", "IDLE_ACK") and self.widths and self.widths[name].count is not None:
+            self.error(f"{name}: {kind} at wire flit {record.index} inside its own countdown")
         if kind == "IDLE_REQ":
             self.requests[name] += 1
             self.trusted_requests[name] += int(trusted)
