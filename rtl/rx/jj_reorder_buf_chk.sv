@@ -9,7 +9,8 @@ module jj_reorder_buf_chk
     parameter int unsigned FILL_BITS   = 3,
     parameter int unsigned DEPTH       = 256,
     parameter int unsigned BANKS       = 4,
-    parameter int unsigned ADDR_BITS   = 6
+    parameter int unsigned ADDR_BITS   = 6,
+    parameter int unsigned INDEX_BITS  = 8
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -17,6 +18,9 @@ module jj_reorder_buf_chk
     input logic                     valid,
     input logic                     ready,
     input payload_t                 payload,
+    input logic                     wr_valid,
+    input seq_t                     wr_seq,
+    input payload_t                 wr_payload,
     input seq_t                     release_seq,
     input seq_t                     read_seq,
     input seq_t                     ack,
@@ -100,6 +104,72 @@ module jj_reorder_buf_chk
     end
   end
 
+  // ==========================================================================
+  // Release reference
+  // ==========================================================================
+  // expected counts the releases since the last clear. delivered marks every
+  // flit of the window above expected that has arrived and is not yet
+  // released, and copy keeps its payload.
+
+  localparam int unsigned PROGRESS_CYCLES = 12;
+
+  typedef logic [INDEX_BITS-1:0] index_t;
+
+  logic                 pop;
+  seq_t                 expected;
+  logic                 in_window;
+  logic     [DEPTH-1:0] delivered;
+  payload_t             copy            [DEPTH];
+  logic                 release_known;
+  payload_t             release_payload;
+  logic     [      3:0] stall;
+
+  assign pop       = valid && ready;
+  assign in_window = seq_t'(wr_seq - expected) < seq_t'(DEPTH);
+
+  // A flit can arrive and leave in the same cycle
+  always_comb begin
+    if (delivered[index_t'(expected)]) begin
+      release_known   = 1'b1;
+      release_payload = copy[index_t'(expected)];
+    end else begin
+      release_known   = wr_valid && wr_seq == expected;
+      release_payload = wr_payload;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      expected  <= '0;
+      delivered <= '0;
+      stall     <= '0;
+    end else begin
+      expected <= expected + seq_t'(pop);
+      if (wr_valid && in_window && !delivered[index_t'(wr_seq)]) begin
+        delivered[index_t'(wr_seq)] <= 1'b1;
+        copy[index_t'(wr_seq)]      <= wr_payload;
+      end
+      if (pop) begin
+        delivered[index_t'(expected)] <= 1'b0;
+      end
+      stall <= (delivered[index_t'(expected)] && !valid) ? stall + 1'b1 : '0;
+    end
+  end
+
+  // Released in sequence order, once, and never past a hole
+  release_delivered :
+  assert property (pop |-> release_known);
+
+  release_payload_matches :
+  assert property (pop && release_known |-> payload == release_payload);
+
+  ack_follows_releases :
+  assert property (ack == expected - 1'b1);
+
+  // Progress once the oldest flit has arrived
+  release_progress :
+  assert property (32'(stall) < PROGRESS_CYCLES);
+
   no_sleep_with_flit :
   assert property ((bank_sleep & holding) == '0);
 
@@ -116,7 +186,8 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .FILL_BITS  (QUEUE_BITS + 1),
     .DEPTH      (DEPTH),
     .BANKS      (BANKS),
-    .ADDR_BITS  (ADDR_BITS)
+    .ADDR_BITS  (ADDR_BITS),
+    .INDEX_BITS (INDEX_BITS)
 ) u_jj_reorder_buf_chk (
     .clk         (clk),
     .rst         (rst),
@@ -124,6 +195,9 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .valid       (stream.valid),
     .ready       (stream.ready),
     .payload     (stream.payload),
+    .wr_valid    (store.wr_valid),
+    .wr_seq      (store.wr_seq),
+    .wr_payload  (store.wr_payload),
     .release_seq (release_seq),
     .read_seq    (read_seq),
     .ack         (status.ack),
