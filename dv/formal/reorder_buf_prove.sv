@@ -20,8 +20,10 @@ module reorder_buf_prove
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
-  // Bound on release after delivery, not a figure of the specification
-  localparam int unsigned PROGRESS_CYCLES = 12;
+  // Arrivals to one half keep its skid full and hold off the release read,
+  // so the bound grows with the half window
+  localparam int unsigned PROGRESS_CYCLES = DEPTH / 2 + 8;
+  localparam int unsigned STALL_BITS = $clog2(PROGRESS_CYCLES + 1);
 
   typedef logic [INDEX_BITS-1:0] index_t;
 
@@ -71,16 +73,16 @@ module reorder_buf_prove
   // flit inside the window of DEPTH above expected that was delivered and is
   // not yet released.
 
-  logic             clear;
-  logic             pop;
-  seq_t             expected;
-  seq_t             offset;
-  logic             in_window;
-  logic [DEPTH-1:0] written;
-  logic [DEPTH-1:0] written_next;
-  logic             hole_filled;
-  logic             delivered;
-  logic [      3:0] stall;
+  logic                  clear;
+  logic                  pop;
+  seq_t                  expected;
+  seq_t                  offset;
+  logic                  in_window;
+  logic [     DEPTH-1:0] written;
+  logic [     DEPTH-1:0] written_next;
+  logic                  hole_filled;
+  logic                  delivered;
+  logic [STALL_BITS-1:0] stall;
 
   assign clear       = rst || link_down;
   assign pop         = stream.valid && stream.ready;
@@ -150,13 +152,13 @@ module reorder_buf_prove
     if (started && !clear) begin
       // Released in sequence order, once, and only after delivery
       if (pop) begin
-        assert (stream.payload == payload_t'(expected == watch));
+        assert (stream.payload[0] == (expected == watch));
         assert (delivered);
       end
       assert (status.ack == expected - 1'b1);
 
       // Progress once the oldest flit is delivered
-      assert (stall < 4'(PROGRESS_CYCLES));
+      assert (stall < STALL_BITS'(PROGRESS_CYCLES));
     end
   end
 

@@ -66,7 +66,6 @@ module retry_ctrl_prove
       .oldest_seq    (oldest_seq),
       .window_full   (),
       .empty         (),
-      .replay_event  (),
       .go_back_event (),
       .protocol_event()
   );

@@ -111,18 +111,21 @@ module jj_reorder_buf_chk
   // flit of the window above expected that has arrived and is not yet
   // released, and copy keeps its payload.
 
-  localparam int unsigned PROGRESS_CYCLES = 12;
+  // Arrivals to one half keep its skid full and hold off the release read,
+  // so the bound grows with the half window
+  localparam int unsigned PROGRESS_CYCLES = DEPTH / 2 + 8;
+  localparam int unsigned STALL_BITS = $clog2(PROGRESS_CYCLES + 1);
 
   typedef logic [INDEX_BITS-1:0] index_t;
 
-  logic                 pop;
-  seq_t                 expected;
-  logic                 in_window;
-  logic     [DEPTH-1:0] delivered;
-  payload_t             copy            [DEPTH];
-  logic                 release_known;
-  payload_t             release_payload;
-  logic     [      3:0] stall;
+  logic                      pop;
+  seq_t                      expected;
+  logic                      in_window;
+  logic     [     DEPTH-1:0] delivered;
+  payload_t                  copy            [DEPTH];
+  logic                      release_known;
+  payload_t                  release_payload;
+  logic     [STALL_BITS-1:0] stall;
 
   assign pop       = valid && ready;
   assign in_window = seq_t'(wr_seq - expected) < seq_t'(DEPTH);

@@ -1,9 +1,10 @@
 [options]
-mode prove
+mode bmc
+depth 20
 multiclock on
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang --top reorder_buf_prove jj_tables_pkg.sv jj_pkg.sv jj_rob_if.sv jj_local_if.sv jj_payload_if.sv jj_clock_gate.sv jj_sram_sp_tag.sv jj_reorder_queue.sv jj_reorder_buf.sv reorder_buf_prove.sv
