@@ -26,8 +26,9 @@ reports PASS. A failed, undecided, timed-out or broken run fails the target,
 and every proof's log is kept in ``build/formal``.
 
 The proofs run on one global clock, except the APB crossing, which runs
-with two free clocks (``multiclock on``). On one global clock a gated flop
-loads on every step, so the harnesses replace ``jj_clock_gate`` with an open
+with two free clocks, and the reorder buffer, which keeps its clock gates
+(``multiclock on`` in both). On one global clock a gated flop loads on
+every step, so the other harnesses replace ``jj_clock_gate`` with an open
 gate (``dv/formal/jj_clock_gate_open.sv``). The gate enables are proved as
 properties of their own and by the unit checkers in simulation.
 
@@ -36,47 +37,52 @@ properties of their own and by the unit checkers in simulation.
 
 The proofs and their results are listed in the table below. The run times
 are the wall-clock times of one ``make formal`` with two jobs on the shared
-build machine, at a load average near 9 on 8 cores. The whole run took
-162 s of wall-clock time and 341 s of processor time. The FEC decoder rows
-were run on their own and were not decided. They are kept in
-``dv/formal/undecided``, outside ``make formal``, so that the target runs
-only the proofs that close.
+build machine, at a load average near 16 on 8 cores. The whole run took
+325 s of wall-clock time and 482 s of processor time. The FEC decoder rows
+and the reorder_buf row were run on their own and were not decided. They
+are kept in ``dv/formal/undecided``, outside ``make formal``, so that the
+target runs only the checks that close.
 
 ==============  ==========================  ===============  ================  =======  ========
 Proof           Unit and size               Engine           Method            Result   Time
 ==============  ==========================  ===============  ================  =======  ========
-crc_pipe        jj_crc_pipe, zero span      smtbmc yices     k-induction, 5    PASS     59 s
+crc_pipe        jj_crc_pipe, zero span      smtbmc yices     k-induction, 5    PASS     99 s
                 and 125 single-bit spans
-rs_enc          jj_rs_enc, zero span and    smtbmc yices     k-induction, 3    PASS     37 s
+rs_enc          jj_rs_enc, zero span and    smtbmc yices     k-induction, 3    PASS     66 s
                 every single-bit span
 fec_dec         jj_fec_dec, single symbol   smtbmc yices     k-induction, 3    TIMEOUT  900 s
                 errors
 fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        TIMEOUT  see text
                 syndrome pair
-credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     31 s
-retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     10 s
-apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     162 s
+credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     43 s
+retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     13 s
+reorder_buf     jj_reorder_buf, DEPTH 64    abc pdr          PDR               UNDEC    see text
+reorder_bmc     jj_reorder_buf, DEPTH 64    abc bmc3         bounded, 20       PASS     182 s
+                                                             steps
+apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     177 s
                 two free clocks
 ==============  ==========================  ===============  ================  =======  ========
 
 The concurrent assertions that carry the same properties in the bound
 checkers are listed in the table below.
 
-==============  =================  =====================================================
-Proof           Checker            Assertions
-==============  =================  =====================================================
-crc_pipe        jj_crc_pipe_chk    crc_matches, gate_open_on_load, stages_follow
-rs_enc          jj_rs_enc_chk      parity_matches, gate_open_on_load
-fec_dec,        jj_fec_dec_chk     outcome_flags, outcome_flit (simulation only)
+==============  ==================  =====================================================
+Proof           Checker             Assertions
+==============  ==================  =====================================================
+crc_pipe        jj_crc_pipe_chk     crc_matches, gate_open_on_load, stages_follow
+rs_enc          jj_rs_enc_chk       parity_matches, gate_open_on_load
+fec_dec,        jj_fec_dec_chk      outcome_flags, outcome_flit (simulation only)
 fec_outcome
-credit_mgr      jj_credit_mgr_chk  avail_is_limit_less_consumed, consumed_within_limit,
-                                   no_credit_before_grant, held_follows,
-                                   returned_follows_release
-retry_ctrl      jj_retry_ctrl_chk  window_bound, new_within_window, read_live,
-                                   go_back_reaches_owed
-apb_cdc         jj_apb_cdc_chk     ready_in_access, one_access_per_transfer,
-                                   read_data_returned, access_fields
-==============  =================  =====================================================
+credit_mgr      jj_credit_mgr_chk   avail_is_limit_less_consumed, consumed_within_limit,
+                                    no_credit_before_grant, held_follows,
+                                    returned_follows_release
+retry_ctrl      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
+                                    go_back_reaches_owed
+reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
+                                    ack_follows_releases, release_progress
+apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
+                                    read_data_returned, access_fields
+==============  ==================  =====================================================
 
 3 Properties
 ============
@@ -183,7 +189,57 @@ The go-back trigger and the read are taken from the controller's own
 decode (restart, read_issue and read_seq). The replay RAM is not part of
 this proof.
 
-3.6 APB crossing
+3.6 Reorder buffer
+------------------
+
+The harness runs DEPTH 64, which gives two banks of 32 rows, with free
+writes, announcements, stream ready, link-down and datapath sleep. Each
+payload carries a one-bit tag in bit 0, set only for a watched sequence
+number chosen freely in the first cycle and held, and every other payload
+bit is zero. The RAM wrapper is replaced by a model that keeps bit 0 of
+each word (``dv/formal/jj_sram_sp_tag.sv``). A word that was never written,
+or was dropped by sleep, reads back as a free value, as the RAM wrapper
+returns X in simulation. The skid and queue entries keep their clock gates,
+so this proof runs with ``multiclock on`` and a free clock.
+
+The environment follows the RX checker and the power manager:
+
+- Reset is held in the first cycle.
+- Every write is announced on ``next_valid`` and ``next_seq`` in the cycle
+  before, outside reset and link-down.
+- Datapath sleep is high only while no delivered flit is unreleased and no
+  flit is announced or written.
+
+The reference counts the releases since the last clear and marks every
+delivered flit of the window of DEPTH above that count until it is
+released. The properties are the following:
+
+- A released flit carries the tag of the reference count, so flits leave
+  in sequence order and each sequence number leaves once per delivery.
+- A flit is released only after it was delivered, so no release passes a
+  hole.
+- ACK equals the reference count less one.
+- Once the oldest unreleased flit has been delivered, the stream is valid
+  within DEPTH/2 + 8 cycles (40 at DEPTH 64). The specification gives no
+  bound. A run of arrivals to one half keeps that half's skid full in every
+  cycle, and a half with a full skid is not read, so the release read can
+  wait for as many arrivals as the half window holds.
+
+Only bit 0 of the released payload is compared, because every payload bit
+takes the same path through the skids, banks and queue.
+
+This property set is not proved. An earlier PDR run found the skid hold-off
+against a first bound of 12 cycles, which set the progress bound above. PDR
+on the corrected harness (``dv/formal/undecided/reorder_buf.sby``) ran for
+11 minutes and was stopped without a decision. ``make formal`` runs the same
+harness as a bounded check (``reorder_bmc``) of 20 steps of the free clock,
+which is reset and 9 clock cycles. This reaches the bypass, the skids, bank
+wake and the first release reads, and checks order, delivery and ACK there.
+It cannot reach the progress bound, a full window or a wrap of the sequence
+numbers, which remain covered by the checker in the unit and top-level
+simulations only.
+
+3.7 APB crossing
 ----------------
 
 The harness runs the APB and core clocks freely and holds both resets at
@@ -204,8 +260,7 @@ They remain covered by the unit and top-level simulations only.
 
 - The FEC decoder (section 3.3).
 - The replay buffer with its RAM banks.
-- The reorder buffer at DEPTH 64 (release in sequence order, never twice,
-  never past a hole, progress when the hole is filled).
+- The reorder buffer beyond the bounded check of section 3.6.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of
   linearity.
