@@ -15,7 +15,7 @@ Juja-DLL is the link layer of one end of a x16 flit-mode package-to-package link
  power_mgr: training, width, idle, retrain, lane enables, sleep     regs: APB, counters, interrupts
 ```
 
-The specification of everything seen at the ports and registers is `doc/interface.rst`. `doc/architecture.rst` describes the units, pipelines and memories, `doc/design_review.rst` holds the review findings and the tests that cover them, `doc/test_plan.rst` the test plan, `doc/models.rst` the protocol models, and `syn/README.rst` the synthesis flow. The register header for software is `sw/jj_dll_regs.h`, generated with `rtl/common/jj_regs_pkg.sv` from `doc/registers.csv` by `scripts/gen_regs.py`.
+The specification of everything seen at the ports and registers is `doc/interface.rst`. `doc/architecture.rst` describes the units, pipelines and memories, `doc/design_review.rst` holds the review findings and the tests that cover them, `doc/test_plan.rst` the test plan, `doc/models.rst` the protocol models, `doc/coverage.rst` the coverage and `doc/formal.rst` the proofs, and `syn/README.rst` the synthesis and layout flows. The register header for software is `sw/jj_dll_regs.h`, generated with `rtl/common/jj_regs_pkg.sv` from `doc/registers.csv` by `scripts/gen_regs.py`.
 
 ## 1 Features
 
@@ -26,26 +26,30 @@ The features of this version are listed below.
 - Three-stage CRC-64 (ECMA-182) and RS encoder with one enable per stage, late stamp of ACK and MSG in lane transmit, null flits that bypass the large engines.
 - Striping at every width from x2 to LANES, PRBS31 scrambling, training words with the wire-word count, bit alignment and deskew of up to 8 words per lane.
 - Single-symbol correction per RS codeword, CRC check, four tracked holes with a repeated selective request, go-back-N fallback with its own timer, reorder buffer with bypass, cumulative ACK and CREDIT counters.
-- Link bring-up with training, credit init and INIT_DONE, retrain on CRC-failure bursts, a silent peer, lost lanes or request, and link-down with recovery of framing on both streams.
+- Link bring-up with training, credit init and INIT_DONE, retrain on CRC-failure bursts, a silent peer, lost lanes or request, with both ends back in ACTIVE after one training, and link-down with recovery of framing on both streams.
 - Width changes under traffic, set by software or by the measured load, with WIDTH_REQ and WIDTH_GRANT, returning lanes trained and deskewed beside the running flits, a 31-flit countdown and an agreed switch sequence number at both ends.
-- Low-power idle with IDLE_REQ, IDLE_ACK and IDLE_NAK, closing flits that carry ACK and CREDIT, every lane asleep in SLEEP, and wake on a TX beat, tx_wake, a changed credit return, a far wake or RETRAIN_REQ.
+- Low-power idle with IDLE_REQ, IDLE_ACK and IDLE_NAK, closing flits that carry ACK and CREDIT and reach the far end up to the last one, every lane asleep in SLEEP, wake on a TX beat, tx_wake, a changed credit return, a far wake or RETRAIN_REQ, and a short realignment of 8 training sequences once both receivers report their lanes aligned. A width change due in the cycle of an idle decision is refused and made after the wake.
 - Clock gates with registered enables on every stage of the CRC, RS and FEC engines, on the lane datapaths of disabled lanes, and on the datapath as a whole in SLEEP. Every replay and reorder bank sleeps when it holds no live entry and in SLEEP.
-- APB registers in their own clock domain, counters, activity counters and interrupts.
+- APB registers in their own clock domain, counters (among them dropped flits and go-back requests), activity counters (among them cycles at window full), a per-lane fault register and interrupts.
 
 ## 2 Build and test
 
-The checks need Verilator 5.052, Yosys with read_slang, slang and Verible on the path, and the Python packages in `dv/requirements.txt`. `.ci/run` installs the packages and runs lint, elab, test and mutants. The make targets are listed in the table below.
+The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and SymbiYosys with yices, bitwuzla and ABC on the path, and the Python packages in `dv/requirements.txt`. `.ci/run` installs the packages and runs lint, elab, test with coverage on, coverage, formal and mutants. The make targets are listed in the table below.
 
 | Command | Action |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build in `BUILDS` |
 | `make elab` | Yosys read_slang on the builds in `ELAB_BUILDS`, then checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level cocotb tests through pytest, without the long runs |
+| `make coverage` | Merges and reports line, branch and functional coverage of the runs made with `JJ_COVERAGE=1`, and fails below 90% of lines or branches in any unit |
+| `make formal` | SymbiYosys proofs of `dv/formal`, each with a time limit, failing on any proof that fails or is not decided |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests that must catch them |
 | `make long` | Longer top-level runs, among them the long random run with errors, skew and lost lanes and the width runs at LANES 16, 8 and 4, not part of CI |
 | `make measure` | Latency, goodput, error-rate, width-change and power targets, not part of CI |
 | `make model` | Protocol models with rumur, not part of CI |
-| `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), not part of CI |
+| `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
+| `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
+| `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
