@@ -92,16 +92,16 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Last flit before the far lanes stop | When the far end's lanes stop for SLEEP, lane receive clears the alignment of a lane as soon as phy_rx_lane_up falls, while the last word taken with lane-up high is still in the alignment stages, so the last closing flit is dropped and counted nowhere. Its CREDIT is repaired at the next wake. `test_idle_last_closing_lost` is an expected failure. A fix that cleared the alignment one cycle later broke lane receive unit tests and was not kept. |
-| Wake timeout test | `test_idle_wake_timeout` is an expected failure of the testbench. After its link-down, end a sends two null flits with SEQ 0 before its training words start, as the Interface Specification, section 10.3, requires, and the channel model expects SEQ 1 there. |
-| Width tests beyond the specification | `test_width_countdown_loss[all]` expects RX_SWITCH to record a switch flit of which the receiver trusted no countdown header, and `test_width_lane_down_countdown` expects a retrain from the far end to cut a countdown that ends before that retrain can arrive. Both expect more than section 8.4 of the specification requires and are expected failures. |
-| Width change against an idle agreement | A width change that starts in the same cycle as an idle decision can still be armed when idle is agreed. Its arm falls one cycle later, so one more WIDTH_SWITCH header can leave before the change is abandoned. No test covers this case. |
-| Counters in retrain chains | In the long random run of `make long` (seed 1), end a reads FLITS_TX 4554 and REPLAYED 696 after the third error rate, one below the data flits and replays seen on its lanes. In the same stretch, the ends enter about 45 retrains in three chains, one every 546 cycles, which is one training sequence. End a stamps RETRAIN only at the start of each chain, and end b returns to training a few flits after each training ends, 16 cycles ahead of end a. The test is marked as an expected failure, and the cause is not found. |
-| Coverage and formal targets | Not built. |
-| Layout (`make pnr`) | Not built. `make synth SYNTH_BUILD=4-64-4` meets timing (setup 81.6 ps, hold 13.0 ps) and gives the cells of every unit. Four units are above the 60,000 cells of one layout run: jj_reorder_buf (104,148), jj_tx_packer (94,981), jj_lane_tx (90,881) and jj_flit_builder (62,213). See `syn/README.rst`, section 5. |
-| Hold at the fast corner | `make synth` times the slow corner only. |
+| Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
+| Hold at the fast corner | `make synth` now times both corners. `make synth-u_replay_buf.4-64-4` misses hold at FF by 5.3 ps on the same macro data inputs, so `make synth` fails. The whole block has not been run through `make synth` on this version, so the setup figure of section 3 is that of the previous version. |
+| Formal | `make formal` runs five proofs and one bounded check. The FEC decoder proofs (single-symbol correction, syndrome table) are undecided after 900 s and are kept out of the target. The reorder buffer is checked to a depth of 10 cycles only, because its PDR proof did not finish in 11 minutes, so the release progress bound is not reached. The CRC proof covers 125 of 1,952 single-bit spans, with the full table compared against a bitwise CRC when the harness is built. The replay buffer rules (no overwrite of an unacknowledged entry, a selective resend names a live entry) and the clock-gate enables of the FEC, lane and sleep gates are not proved. See `doc/formal.rst`. |
+| Mutants M18, M36 and M48 | Waived: each change has no visible effect (M18 acts only in the first cycle after a clear, M36 changes the scrambler only during training words, which are sent unscrambled, and M48 drops the reset of a request type that is read only with its valid). None is proved. eqy fails M18 only on the peer_valid_q partition, because it starts from an arbitrary state, and a comparison from reset with PDR did not finish. Three waivers are above the limit of two. |
+| jj_tx_slot_rotate mutants | The rotator has no line that an operator of the mutant script applies to, so no row could be drawn for it. |
+| Short WAKE at 8 sequences | WAKE counts a fixed 8 sequences after both receivers report alignment, with no register field. TRAIN and RETRAIN keep 64 sequences. By reading, the first sequence end that an end counts can close a sequence already partly sent, so TRAIN and RETRAIN may send 63 whole sequences after alignment where section 5.5 of the specification asks for 64. The retrain test training_length passes, and TRAIN was not measured. |
+| Abandoned width change | A transmitter that abandons a change because every grant was lost leaves the far receiver armed until the next WIDTH_REQ or a retrain, and that receiver answers every IDLE_REQ with IDLE_NAK meanwhile. No test covers this case. |
+| Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
+| Credit limit check | The credit manager checks the limit of 1,020 outstanding credits before the consumption of the same cycle, so it can refuse a CREDIT message that would fit after it. The specification does not say which order applies. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
-| Mutants M18 and M36 | Waived: each change has no visible effect (M18 acts only in the first cycle after a clear, and M36 changes the scrambler only during training words, which are sent unscrambled). Neither is proved by eqy. |
-| Checkers at time zero | A clock edge before reset is asserted can fire unit checkers, because the reset synchronizers start from random values. The testbenches assert every reset before the first clock edge. |
+| Checkers at time zero | Every unit checker arms at its first reset. The checker of the RAM wrapper has no reset input and arms at its first clock edge, so a testbench that clocks a RAM before reset can still fire it. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are tested on the register block alone, not in the running link. |
-| CI tools | `.ci/run` uses the Verilator, Yosys, slang and Verible of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
+| CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
