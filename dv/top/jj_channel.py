@@ -256,6 +256,7 @@ class WireFlit:
     sealed: bool = True
     arrive_cycle: int = -1
     switch: bool = False
+    first_strobe: int = -1
 
     @property
     def header(self):
@@ -376,6 +377,7 @@ class WireTap:
         self.word_index = 0
         self.words = []
         self.first_cycle = 0
+        self.first_strobe = 0
         self.flit_error = 0
         self.flits = []
         self.training = {}
@@ -396,6 +398,11 @@ class WireTap:
         self.switch_width = 0
         self.switches = []
         self.mask_flits = 0
+
+        # Training sequences per lane since its enable, in word slots
+        self.sequence_run = [0] * lanes
+        self.enabled_at = [None] * lanes
+        self.trained_at = [None] * lanes
 
     def reset(self):
         self.framed = False
@@ -440,6 +447,7 @@ class WireTap:
         garbage = garbage or {}
         out = list(words)
         self.strobes += 1
+        self._follow_sequences(words, lane_en)
         if not lane_en & 1:
             self.reset()
             return out
@@ -488,6 +496,7 @@ class WireTap:
         # before any error of the flit has to be applied
         if self.word_index == 0:
             self.first_cycle = cycle
+            self.first_strobe = self.strobes
             self.flit_error = self._choose_error(plain[0] & 0xFFFFFFFF)
             self.flit_dropped = False
         if self.silent or any(lane in dark for lane in range(width)):
@@ -518,7 +527,8 @@ class WireTap:
             self.words = []
             self.word_index = 0
             return
-        record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error)
+        record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error,
+                          first_strobe=self.first_strobe)
         self._follow_width(record)
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)
@@ -536,6 +546,30 @@ class WireTap:
         for listener in self.listeners:
             listener(record)
 
+    def _follow_sequences(self, words, lane_en):
+        for lane in range(self.lanes):
+            if not (lane_en >> lane) & 1:
+                self.sequence_run[lane] = 0
+                self.enabled_at[lane] = None
+                self.trained_at[lane] = None
+                continue
+            if self.enabled_at[lane] is None:
+                self.enabled_at[lane] = self.strobes
+            fields = training_fields(words[lane])
+            if fields is None or fields["lane"] != lane:
+                self.sequence_run[lane] = 0
+                continue
+            position = fields["wcount"] % 8
+            if position == 0:
+                self.sequence_run[lane] = 0
+            if position != self.sequence_run[lane] or fields["reseed"] != int(position == 7):
+                self.sequence_run[lane] = 0
+                continue
+            self.sequence_run[lane] += 1
+            if self.sequence_run[lane] == 8:
+                self.sequence_run[lane] = 0
+                if self.trained_at[lane] is None:
+                    self.trained_at[lane] = self.strobes
 
     def wcount(self):
         """Wire-word count of the current word slot, from the last training word."""

@@ -5,7 +5,7 @@
 from collections import deque
 from dataclasses import dataclass
 
-from jj_channel import (CODE_OF_WIDTH, WORD_MASK, FecOutcome, header_fields, scrambler_seed,
+from jj_channel import (CODE_OF_WIDTH, WIDTH_OF_CODE, WORD_MASK, FecOutcome, header_fields, scrambler_seed,
                         scrambler_step, training_word)
 
 # ============================================================================
@@ -908,10 +908,12 @@ class WidthMonitor:
     The sender's WIDTH_REQ names the width, the far end's WIDTH_GRANT must
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
     with at most one RETRY in place of a count, and the switch flit starts at
-    a wire-word count that is a multiple of 8. The sender records the SEQ of
-    the switch flit. A receiver that trusted a countdown header records that
-    of the first trusted flit from the switch flit on, and one that trusted
-    none keeps the old width and its old RX_SWITCH.
+    a wire-word count that is a multiple of 8. The first WIDTH_REQ of a
+    widening starts on the wire only after every returning lane has sent a
+    complete training sequence. The sender records the SEQ of the switch
+    flit. A receiver that trusted a countdown header records that of the
+    first trusted flit from the switch flit on, and one that trusted none
+    keeps the old width and its old RX_SWITCH.
     """
 
     def __init__(self, name, tap):
@@ -933,6 +935,7 @@ class WidthMonitor:
         self.abandoned = 0
         self.retry_in_countdown = 0
         self.stopped = None
+        self.widening = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -949,6 +952,7 @@ class WidthMonitor:
         self.stopped = None
         self.switch_index = None
         self.rx_switch_pending = False
+        self.widening = None
 
         # A core reset also trains with LIVE = 0, so SWITCH_SEQ is unknown
         # afterwards unless no switch flit was ever sent
@@ -964,6 +968,7 @@ class WidthMonitor:
         trusted = not (record.corrupted and record.outcome.crc_fail)
         if kind == "WIDTH_REQ":
             self.requested = fields["arg"]
+            self._check_widening(record, fields["arg"])
         # A retrain stops the countdown, and its RETRAIN or training words
         # must follow within STOP_SLACK flits (section 8.4)
         if self.stopped is not None:
@@ -1026,12 +1031,38 @@ class WidthMonitor:
                     self.error(f"wire flit {record.index}: switch to x{record.width}, requested code "
                                f"{self.requested}")
             self.switches.append(record.index)
+            self.widening = None
             self.tx_switch = record.seq
             self.rx_switch_pending = self.placed
             self.unseen += int(not self.placed)
         if self.rx_switch_pending and trusted:
             self.rx_switch = record.seq
             self.rx_switch_pending = False
+
+    def _check_widening(self, record, code):
+        old, new = self.tap.width, WIDTH_OF_CODE.get(code, 0)
+        if not old or new <= old:
+            self.widening = None
+            return
+        returning = range(old, new)
+
+        # Repeats are free, even one stamped after an abandon has disabled
+        # the lanes, but a change started again re-enables them and its
+        # first WIDTH_REQ is checked afresh
+        if self.widening is not None and self.widening[0] == code:
+            since = self.widening[1]
+            if all(self.tap.enabled_at[lane] is None or self.tap.enabled_at[lane] < since for lane in returning):
+                return
+        self.widening = (code, record.first_strobe)
+
+        # The header sits in the first word slot of the flit, so the slot
+        # with RESEED = 1 must come before it
+        for lane in returning:
+            trained = self.tap.trained_at[lane]
+            if trained is None or trained >= record.first_strobe:
+                self.error(f"wire flit {record.index}: first WIDTH_REQ for x{new} before lane {lane} "
+                           f"sent a complete training sequence")
+                return
 
 
 # ============================================================================

@@ -344,8 +344,9 @@ def test_model_link_exactly_once(case):
 class SwitchingSender:
     """Training at x16, then flits with a countdown to a new width."""
 
-    def __init__(self, lanes, new_width, retry_at=None):
+    def __init__(self, lanes, new_width, retry_at=None, late_training=False):
         self.lanes = lanes
+        self.late_training = late_training
         self.width = lanes
         self.new_width = new_width
         self.wcount = 0
@@ -399,7 +400,8 @@ class SwitchingSender:
                 out[lane] = plain[lane] ^ mask
 
             # Returning lanes train up to the switch flit
-            if self.count is not None and self.count >= 0 and self.new_width > self.width:
+            started = self.count is not None or not self.late_training
+            if started and self.count != -1 and self.new_width > self.width:
                 reseed = int(self.wcount % 8 == 7)
                 for lane in range(self.width, self.new_width):
                     out[lane] = training_word(lane, self.wcount, 4, 2, reseed, 0)
@@ -426,6 +428,19 @@ def test_tap_follows_width_switch(old, new, retry_at):
     assert monitor.switches and tap.width == new
     assert monitor.tx_switch == sender.switch_seq == monitor.rx_switch
     assert monitor.retry_in_countdown == int(retry_at is not None)
+
+
+def test_width_monitor_request_before_training():
+    lanes = 16
+    sender = SwitchingSender(lanes, 16, late_training=True)
+    sender.width = 8
+    tap = WireTap(lanes, random.Random(1))
+    monitor = WidthMonitor("a->b", tap)
+    tap.listeners.append(monitor.flit)
+    monitor.grant(4)
+    for _ in range(3000):
+        tap.strobe(0, sender.step(), (1 << lanes) - 1)
+    assert any("first WIDTH_REQ for x16 before lane 8" in text for text in monitor.errors), monitor.errors
 
 
 # ============================================================================
