@@ -1061,7 +1061,8 @@ class WidthMonitor:
             trained = self.tap.trained_at[lane]
             if trained is None or trained >= record.first_strobe:
                 self.error(f"wire flit {record.index}: first WIDTH_REQ for x{new} before lane {lane} "
-                           f"sent a complete training sequence")
+                           f"sent a complete training sequence (flit at word slot {record.first_strobe}, "
+                           f"lane enabled at {self.tap.enabled_at[lane]}, sequence ended at {trained})")
                 return
 
 
