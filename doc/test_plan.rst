@@ -203,10 +203,10 @@ width_idle_round           At LANES 4, both ends narrow under traffic and sleep 
                            their widths kept. A target written in SLEEP does not wake
                            the link. Each end wakes at its own width and widens after.
                            Two rounds.
-width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written
-                           (long runs -6 to +6, all four roles) around the idle
-                           decision of the requester or the responder. Only one of
-                           them goes ahead, and the outcome turns once along the sweep
+width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written, the
+                           (long runs -6 to +6, all four roles) around the idle          requester at end
+                           decision of the requester or the responder. Only one of       a an expected
+                           them goes ahead, and the outcome turns once along the sweep   failure
 retrain                    CRC-failure bursts one under and one over CRC_THRESHOLD, a    Written
                            silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
                            end, at both at once and with the RETRAIN message lost, a
@@ -232,7 +232,7 @@ register_sweep             Every mapped address of both ends read in the running
                            clamped, unmapped reads zero, traffic afterwards              set conflicts
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
 
 The corner cases of the requirements map to tests as listed in the table below.
 

@@ -56,23 +56,24 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured by the make target named in each row, on this version except the protocol models, which were run on the previous version and have not changed since. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row, on this version, except the protocol models and the synthesis row, which were run on the previous version. The models have not changed since, and the RTL has, so the synthesis row is not a result of this version. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | TX latency, x16, no gap pending | at most 12 cycles | 11 cycles | `make measure` |
 | RX latency, x16, no gap pending | at most 16 cycles | 13 cycles | `make measure` |
 | Error-free goodput, x16, 64 B to 4 KiB, RX never stalls | at least 98% of 240/256 | 100.00% | `make measure` |
-| Goodput, x16, one flit in 1,000 failing after FEC, package channel | at least 95% of the error-free figure | 99.86% (halves 99.83% and 99.89%) | `make measure` |
+| Goodput, x16, one flit in 1,000 failing after FEC, package channel | at least 95% of the error-free figure | 99.84% (halves 99.80% and 99.89%) | `make measure` |
 | Flits sent per bad flit, same run | under 1.3 | 1.000 (200 resent for 200 bad flits, no go-back) | `make measure` |
-| Goodput, x16, one flit in 1,000 failing after FEC, 400 ns round trip | stated limit, about 87% | 85.32% (halves 85.72% and 84.87%) | `make measure` |
-| TX stream stall in a width change, full load, every single step x16 to x2 and back and direct jumps | at most 48 cycles | 17 cycles (x2 to x4), against 16 cycles at steady x2 | `make measure` |
+| Goodput, x16, one flit in 1,000 failing after FEC, 400 ns round trip | stated limit, about 87% | 85.43% (halves 85.84% and 84.97%) | `make measure` |
+| TX stream stall in a width change, full load, every single step x16 to x2 and back and direct jumps | at most 48 cycles | 17 cycles (x2 to x8), against 16 cycles at steady x2 | `make measure` |
 | TX latency at x8 after a narrowing, at x16 after a widening | at most 12 cycles | 12 cycles at x8, 11 cycles at x16 | `make measure` |
 | RX latency at x8 after a narrowing, at x16 after a widening | at most 16 cycles | 13 cycles at x8, 13 cycles at x16 | `make measure` |
 | FEC, CRC and SRAM enables at x2 and 5% load, busiest of every stage and bank | each under 12% of cycles | 8.20% (RX_CRC2, end a), 8.15% (TX_RS, end b) | `make measure` |
-| Cycles in SLEEP at light load, IDLE_EN set, one 128-byte packet every 1,000 to 8,000 cycles | no target | 48.8% | `make measure` |
-| Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 663 cycles mean, 732 cycles max | `make measure` |
-| Setup and hold slack at 533 MHz, slow corner, whole `jj_dll` at 16-256-4 with its RAM macros | met | setup 48.1 ps, hold 13.0 ps, 683,017 cells with 64 macros | `make synth` |
+| Cycles in SLEEP at light load, IDLE_EN set, one 128-byte packet every 1,000 to 8,000 cycles | no target | 52.6% | `make measure` |
+| Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 195 cycles mean, 254 cycles max (own lanes enabled 12, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 160, last training word to the flit 5) | `make measure` |
+| Setup and hold slack at 533 MHz, slow corner, whole `jj_dll` at 16-256-4 with its RAM macros, previous version | met | setup 48.1 ps, hold 13.0 ps, 683,017 cells with 64 macros | `make synth` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 6 of 16 units pass, jj_replay_buf fails hold in clock tree synthesis, 9 not run (`syn/README.rst`, section 9) | `make pnr` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
