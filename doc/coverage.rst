@@ -120,7 +120,7 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` on the RTL of commit 6c2d9bf, from the runs listed in section 6 (110 coverage files). Designers change the RTL on other branches, so the figures of a later commit will differ.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (166 coverage files). In that run the unit test of the flit builder did not build with coverage, because a checker expression of the RS encoder was refused, which has been fixed since, so the flit builder figures come from the top-level runs alone.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
@@ -130,151 +130,150 @@ Credit manager          70 of 70      100.0   8 of 8        100.0
 Flit builder            34 of 34      100.0   16 of 16      100.0
 Message scheduler       74 of 74      100.0   22 of 22      100.0
 Replay and retry        29 of 32      90.6    36 of 36      100.0
-Lane transmit           58 of 58      100.0   44 of 44      100.0
-Lane receive            104 of 104    100.0   74 of 76      97.4
+Lane transmit           60 of 60      100.0   42 of 42      100.0
+Lane receive            110 of 110    100.0   84 of 86      97.7
 FEC decoder             30 of 30      100.0   16 of 16      100.0
 RX checker              68 of 68      100.0   41 of 42      97.6
-Reorder buffer          110 of 110    100.0   84 of 84      100.0
-Power and link manager  229 of 236    97.0    177 of 188    94.1
-Registers and counters  81 of 81      100.0   115 of 116    99.1
-Top level               16 of 16      100.0   4 of 4        100.0
-Common                  112 of 114    98.2    23 of 24      95.8
-Whole design            1224 of 1236  99.0    740 of 756    97.9
+Reorder buffer          125 of 125    100.0   86 of 86      100.0
+Power and link manager  217 of 220    98.6    183 of 192    95.3
+Registers and counters  82 of 82      100.0   121 of 122    99.2
+Top level               18 of 18      100.0   4 of 4        100.0
+Common                  120 of 124    96.8    24 of 26      92.3
+Whole design            1246 of 1256  99.2    763 of 778    98.1
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 28 uncovered items, 4 are unreachable by design and 24 are reachable and not yet tested. The figures count every item, waived or not.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 25 uncovered items, 4 are unreachable by design and 21 are reachable and not yet tested. The figures count every item, waived or not.
 
 4 Uncovered lines and branches
 ==============================
 
 Every line and branch that no run hit is listed in the table below, produced by ``scripts/coverage.py`` from the reasons in ``scripts/coverage_reasons.tsv``. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
 
-========================  =======  ================  ===========================================================================================================================================================================================================================================================================
+========================  =======  ================  ==================================================================================================================================================================================================
 File                      Lines    Items             Reason
-========================  =======  ================  ===========================================================================================================================================================================================================================================================================
-rtl/common/jj_pkg.sv      356-357  line              Unreachable: gf_exp has no caller in the design
-rtl/common/jj_pkg.sv      366      branch if         Reachable, not yet tested: gf_mul is called only by the package testbench, which never passes a zero operand
+========================  =======  ================  ==================================================================================================================================================================================================
+rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, not yet tested
+rtl/common/jj_pkg.sv      381-382  line              Unreachable: gf_exp has no caller in the design
+rtl/common/jj_pkg.sv      391      branch if         Reachable, not yet tested: gf_mul is called only by the package testbench, which never passes a zero operand
 rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
 rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, not yet tested: an IDLE_REQ checked while the answer logic is in its default arm
-rtl/ctrl/jj_power_mgr.sv  117-119  branch if, line   Reachable, not yet tested: a far width code below x2, which is the reset value before training, or above LANES; the first occurs after every reset, but no hit is recorded for this function, which is called from continuous assignments, and the cause is not established
-rtl/ctrl/jj_power_mgr.sv  134-135  line              Reachable, not yet tested: every build at DEPTH 256 takes this arm, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
-rtl/ctrl/jj_power_mgr.sv  136      branch if         Reachable, not yet tested: needs a build with DEPTH 128, and no such build was run
-rtl/ctrl/jj_power_mgr.sv  370      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
-rtl/ctrl/jj_power_mgr.sv  573      branch cond_then  Reachable, not yet tested: a retrain started in INIT, which returns to INIT
-rtl/ctrl/jj_power_mgr.sv  576      line              Unreachable: the eight states fill the 3-bit state register
-rtl/ctrl/jj_power_mgr.sv  633      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
-rtl/ctrl/jj_power_mgr.sv  661      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
-rtl/ctrl/jj_regs.sv       245      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_width_ctl.sv  97-99    branch if, line   Reachable, not yet tested: SW_WIDTH codes 0 and 7 are written by test_sw_width_out_of_range, and the widths follow the specification, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
-rtl/ctrl/jj_width_ctl.sv  341      branch cond_then  Reachable, not yet tested: a WIDTH_REQ for the width already in use, granted without a change
-rtl/ctrl/jj_width_ctl.sv  354      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
-rtl/rx/jj_lane_deskew.sv  177      branch cond_else  Reachable, not yet tested: a lane skew outside the deskew range
-rtl/rx/jj_lane_rx.sv      249      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
+rtl/ctrl/jj_power_mgr.sv  119-120  line              Reachable, not yet tested: every build at DEPTH 256 takes this arm, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+rtl/ctrl/jj_power_mgr.sv  121      branch if         Reachable, not yet tested: needs a build with DEPTH 128, and no such build was run
+rtl/ctrl/jj_power_mgr.sv  374      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  581      branch cond_then  Reachable, not yet tested: a retrain started in INIT, which returns to INIT
+rtl/ctrl/jj_power_mgr.sv  584      line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_power_mgr.sv  658      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
+rtl/ctrl/jj_power_mgr.sv  686      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
+rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
+rtl/ctrl/jj_width_ctl.sv  345      branch cond_then  Reachable, not yet tested: a WIDTH_REQ for the width already in use, granted without a change
+rtl/ctrl/jj_width_ctl.sv  358      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
+rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: a lane skew outside the deskew range
+rtl/rx/jj_lane_rx.sv      314      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
 rtl/rx/jj_rx_check.sv     235      branch else       Reachable, not yet tested: the go-back timer at 0 in a cycle in which it is neither loaded nor expired
-rtl/tx/jj_retry_ctrl.sv   68       line              Reachable, not yet tested: needs a far end with DEPTH 128, and no such build was run
-rtl/tx/jj_retry_ctrl.sv   69       line              Reachable, not yet tested: the case runs in every run at DEPTH 256, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
-rtl/tx/jj_retry_ctrl.sv   70       line              Reachable, not yet tested: the case runs in every run of the mixed build, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
-========================  =======  ================  ===========================================================================================================================================================================================================================================================================
+rtl/tx/jj_retry_ctrl.sv   67       line              Reachable, not yet tested: needs a far end with DEPTH 128, and no such build was run
+rtl/tx/jj_retry_ctrl.sv   68       line              Reachable, not yet tested: the case runs in every run at DEPTH 256, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+rtl/tx/jj_retry_ctrl.sv   69       line              Reachable, not yet tested: the case runs in every run of the mixed build, but no hit is recorded for this function, which is called from a continuous assignment, and the cause is not established
+========================  =======  ================  ==================================================================================================================================================================================================
 
 Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The functions ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` and ``width_clamp`` in ``jj_power_mgr`` and ``width_clamp`` in ``jj_width_ctl`` are called from continuous assignments, and some of their cases occur in the runs without a recorded hit. ``test_sw_width_out_of_range`` writes SW_WIDTH codes 0 and 7, and the link takes x2 and x16 as the specification requires, yet the clamp arms of ``width_clamp`` in ``jj_width_ctl`` still show no hit. Line coverage inside such functions is therefore not reliable in this Verilator version. The cause was not established, and the items stay listed as reachable and not yet tested.
 
 5 Functional coverage results
 =============================
 
-The functional bins were counted over 43 top-level runs at LANES 16, 8 and 4, of which 83 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over the 97 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 82 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  ======
 Bin                                   Hits
 ====================================  ======
-credit.class0_zero_while_other_flows  11
-credit.class1_zero_while_other_flows  5
-credit.class2_zero_while_other_flows  5
-credit.class3_zero_while_other_flows  5
-header.ack_wrap                       14
-header.credit_wrap.class0             13
-header.credit_wrap.class1             12
-header.credit_wrap.class2             12
-header.credit_wrap.class3             11
-header.received.CREDIT                245836
-header.received.IDLE_ACK              253
-header.received.IDLE_NAK              12
-header.received.IDLE_REQ              45
-header.received.INIT_DONE             187
+credit.class0_zero_while_other_flows  17
+credit.class1_zero_while_other_flows  11
+credit.class2_zero_while_other_flows  10
+credit.class3_zero_while_other_flows  10
+header.ack_wrap                       32
+header.credit_wrap.class0             33
+header.credit_wrap.class1             32
+header.credit_wrap.class2             26
+header.credit_wrap.class3             21
+header.received.CREDIT                539846
+header.received.IDLE_ACK              521
+header.received.IDLE_NAK              14
+header.received.IDLE_REQ              73
+header.received.INIT_DONE             423
 header.received.NOP                   miss
-header.received.RETRAIN               7
-header.received.RETRY_GO_BACK         12
-header.received.RETRY_SELECTIVE       38
-header.received.WIDTH_GRANT           64
-header.received.WIDTH_REQ             76
-header.received.WIDTH_SWITCH          1963
-header.sent.CREDIT                    245946
-header.sent.IDLE_ACK                  253
-header.sent.IDLE_NAK                  12
-header.sent.IDLE_REQ                  45
-header.sent.INIT_DONE                 189
+header.received.RETRAIN               32
+header.received.RETRY_GO_BACK         29
+header.received.RETRY_SELECTIVE       159
+header.received.WIDTH_GRANT           98
+header.received.WIDTH_REQ             113
+header.received.WIDTH_SWITCH          2909
+header.sent.CREDIT                    541264
+header.sent.IDLE_ACK                  522
+header.sent.IDLE_NAK                  14
+header.sent.IDLE_REQ                  73
+header.sent.INIT_DONE                 425
 header.sent.NOP                       miss
-header.sent.RETRAIN                   7
-header.sent.RETRY_GO_BACK             12
-header.sent.RETRY_SELECTIVE           38
-header.sent.WIDTH_GRANT               64
-header.sent.WIDTH_REQ                 76
-header.sent.WIDTH_SWITCH              1983
+header.sent.RETRAIN                   34
+header.sent.RETRY_GO_BACK             29
+header.sent.RETRY_SELECTIVE           166
+header.sent.WIDTH_GRANT               98
+header.sent.WIDTH_REQ                 113
+header.sent.WIDTH_SWITCH              2979
 idle.crossing_retry                   1
-idle.crossing_width                   miss
-idle.entry                            44
-idle.nak                              12
-idle.sleep                            41
-idle.wake.packer_busy                 4
-idle.wake.phy_wake_det                5
+idle.crossing_width                   2
+idle.entry                            84
+idle.nak                              14
+idle.sleep                            78
+idle.wake.packer_busy                 17
+idle.wake.phy_wake_det                25
 idle.wake.retrain_req                 2
-idle.wake.return_pending              2
-idle.wake.tx_tvalid                   7
-idle.wake.tx_wake                     3
-packet.length_4KiB                    317
-packet.length_64B                     2661
-packet.length_mix                     7761
-retrain.crc_hit                       1
-retrain.health_hit                    1
-retrain.lane_lost                     5
-retrain.retrain_req                   1
-retrain.retrain_rx                    miss
-retrain.ts_in_flits                   3
+idle.wake.return_pending              3
+idle.wake.tx_tvalid                   15
+idle.wake.tx_wake                     9
+packet.length_4KiB                    1176
+packet.length_64B                     6805
+packet.length_mix                     16591
+retrain.crc_hit                       7
+retrain.health_hit                    3
+retrain.lane_lost                     13
+retrain.retrain_req                   13
+retrain.retrain_rx                    4
+retrain.ts_in_flits                   19
 retry.go_back.beyond_window           miss
 retry.go_back.rob_full                miss
-retry.go_back.second_loss             2
-retry.go_back.table_full              8
+retry.go_back.second_loss             7
+retry.go_back.table_full              20
 retry.go_back.timer                   2
-retry.holes_tracked.1                 2210
-retry.holes_tracked.2                 218
-retry.holes_tracked.3                 71
-retry.holes_tracked.4                 25
-retry.retransmission_lost.go_back     2
-retry.retransmission_lost.selective   4
-retry.selective_repeated              4
-seq.sent_1023                         10
-seq.wrap_to_0                         10
-width.countdown_header_lost           20
+retry.holes_tracked.1                 5412
+retry.holes_tracked.2                 2163
+retry.holes_tracked.3                 1398
+retry.holes_tracked.4                 320
+retry.retransmission_lost.go_back     58
+retry.retransmission_lost.selective   11
+retry.selective_repeated              17
+seq.sent_1023                         28
+seq.wrap_to_0                         28
+width.countdown_header_lost           70
 width.fail                            1
-width.lanes16.x16_to_x2               3
-width.lanes16.x16_to_x4               7
-width.lanes16.x16_to_x8               7
-width.lanes16.x2_to_x16               4
+width.lanes16.x16_to_x2               5
+width.lanes16.x16_to_x4               15
+width.lanes16.x16_to_x8               13
+width.lanes16.x2_to_x16               6
 width.lanes16.x2_to_x4                3
 width.lanes16.x2_to_x8                2
-width.lanes16.x4_to_x16               4
-width.lanes16.x4_to_x2                5
-width.lanes16.x4_to_x8                4
-width.lanes16.x8_to_x16               3
+width.lanes16.x4_to_x16               7
+width.lanes16.x4_to_x2                7
+width.lanes16.x4_to_x8                6
+width.lanes16.x8_to_x16               6
 width.lanes16.x8_to_x2                2
-width.lanes16.x8_to_x4                4
-width.lanes4.x2_to_x4                 2
-width.lanes4.x4_to_x2                 2
-width.lanes8.x2_to_x4                 2
-width.lanes8.x2_to_x8                 2
-width.lanes8.x4_to_x2                 2
-width.lanes8.x4_to_x8                 2
-width.lanes8.x8_to_x2                 2
-width.lanes8.x8_to_x4                 2
+width.lanes16.x8_to_x4                6
+width.lanes4.x2_to_x4                 6
+width.lanes4.x4_to_x2                 7
+width.lanes8.x2_to_x4                 miss
+width.lanes8.x2_to_x8                 miss
+width.lanes8.x4_to_x2                 1
+width.lanes8.x4_to_x8                 1
+width.lanes8.x8_to_x2                 miss
+width.lanes8.x8_to_x4                 3
 ====================================  ======
 
 The bins that were missed are listed in the table below with their reasons.
@@ -296,12 +295,14 @@ retry.go_back.beyond_window              Unreachable from a far end that keeps i
 retry.go_back.rob_full                   Unreachable by design. The RX checker passes only new flits
                                          and hole fills inside the window to the reorder buffer, so the
                                          buffer reports no overflow.
+width.lanes8.x2_to_x4, x2_to_x8,        Reachable, and hit by width_every_step at LANES 8, which runs
+x8_to_x2                                 in make long only.
 =======================================  ==============================================================
 
 6 What was not run
 ==================
 
-The figures come from a part of the tests only, run with ``JJ_COVERAGE=1`` at one worker or two on a shared machine. Every unit test of ``make test`` was run, and all passed. The top-level tests that were run are listed in the table below, and all passed.
+The figures of sections 3 to 5 come from ``make test`` alone. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs and the width steps at LANES 8 and 4 are not counted. The runs listed in the table below were made with coverage on an earlier commit of this version, together with the unit tests, and gave 99.0% of lines and 97.9% of branches then.
 
 =====================  =====================================================================
 File                   Tests run
@@ -321,4 +322,4 @@ test_cover.py          width_every_step at LANES 16, 8 and 4, three_holes, retra
                        sw_width_out_of_range, read_in_flight_at_core_reset
 =====================  =====================================================================
 
-The other top-level tests of ``make test`` and of ``make long`` were not run with coverage, among them the bring-up at other widths and at LANES 4, the long random run, the width runs of ``make long``, the build range and the protocol model cases. A full ``JJ_COVERAGE=1 make test long`` will raise some figures, and it has not been run. The expected failures were not run. Toggle and expression coverage and the coverage of the bound checkers were not measured.
+The other top-level tests were not part of that earlier run, and all of them are part of the figures of sections 3 to 5, except those of ``make long``.

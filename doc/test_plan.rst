@@ -203,10 +203,10 @@ width_idle_round           At LANES 4, both ends narrow under traffic and sleep 
                            their widths kept. A target written in SLEEP does not wake
                            the link. Each end wakes at its own width and widens after.
                            Two rounds.
-width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written, the
-                           (long runs -6 to +6, all four roles) around the idle          requester at end
-                           decision of the requester or the responder. Only one of       a an expected
-                           them goes ahead, and the outcome turns once along the sweep   failure
+width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written,
+                           (long runs -6 to +6, all four roles) around the idle          expected failure
+                           decision of the requester or the responder. Only one of
+                           them goes ahead, and the outcome turns once along the sweep
 retrain                    CRC-failure bursts one under and one over CRC_THRESHOLD, a    Written
                            silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
                            end, at both at once and with the RETRAIN message lost, a

@@ -51,9 +51,15 @@ module jj_rs_enc_chk
   assert property (en |-> stage_open);
 
   // Parity of the span one cycle earlier, data passed unchanged. The row
-  // table is proved against the parity register by make formal.
+  // table is proved against the parity register by make formal. The flit is
+  // formed outside $past, which Verilator refuses to sample a function call
+  // in under coverage.
+  flit_t expected_flit;
+
+  assign expected_flit = {rs_parity(in_span), in_span};
+
   parity_matches :
-  assert property (armed_q && out_valid |-> out_flit == $past({rs_parity(in_span), in_span}));
+  assert property (armed_q && out_valid |-> out_flit == $past(expected_flit));
 
   flit_known :
   assert property (out_valid |-> !$isunknown(out_flit));

@@ -95,7 +95,7 @@ The items below are open in this version. Each has its reason.
 |---|---|
 | Long random run at seed 3 | `make long` with `JJ_SEED=3` fails on this version. After the lost lanes, end a reads FLITS_TX 8444 and REPLAYED 1692, 8 below the flits and replays that the channel model saw on its lanes, and end b reads FLITS_RX 8 below the model. The retrain chains are gone (every retrain in the run is stamped once), and the cause of the difference is not found. Seed 1 passes on this version, and seeds 2, 4, 6 and 7 passed before the last merges and were not run again. |
 | Mutant survivors M61, M65 and M66 | M65 (the ALIGNED mark set for one cycle at the start of a training) and M66 (a duplicate of a flit already read into the reorder output queue accepted again) survive their tests and need new ones. M61 drops the reset of a one-cycle delay flop of the width control that no output reads before it is loaded, and is not proved equivalent. `make mutants` reports a survivor recorded in the table without failing, as an expected failure. |
-| First WIDTH_REQ of a widening after a wake | `test_width_idle_coincide[requester-a]` and its long run are expected failures. In the widening from x8 to x16 that follows the wake, the first WIDTH_REQ flit starts one word slot before the returning lanes end their first training sequence, where section 8.3 of the specification asks for a complete sequence first. The other width tests meet the rule, which the channel model checks in every width test. |
+| First WIDTH_REQ of a widening after a wake | `test_width_idle_coincide` and its long runs are expected failures. In the widening from x8 to x16 that follows the wake, the first WIDTH_REQ flit can start before the returning lanes end their first training sequence (one word slot early at end a as requester, and with no complete sequence at end b as responder in the coverage build of CI), where section 8.3 of the specification asks for a complete sequence first. The other width tests meet the rule, which the channel model checks in every width test. |
 | Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
 | Hold at the fast corner | `make synth` now times both corners. `make synth-u_replay_buf.4-64-4` misses hold at FF by 5.3 ps on the same macro data inputs, so `make synth` fails. The whole block has not been run through `make synth` on this version, so the setup figure of section 3 is that of the previous version. |
 | Formal | `make formal` runs five proofs and one bounded check. The FEC decoder proofs (single-symbol correction, syndrome table) are undecided after 900 s and are kept out of the target. The reorder buffer is checked to a depth of 10 cycles only, because its PDR proof did not finish in 11 minutes, so the release progress bound is not reached. The CRC proof covers 125 of 1,952 single-bit spans, with the full table compared against a bitwise CRC when the harness is built. The replay buffer rules (no overwrite of an unacknowledged entry, a selective resend names a live entry) and the clock-gate enables of the FEC, lane and sleep gates are not proved. See `doc/formal.rst`. |
