@@ -331,7 +331,8 @@ make elab       Built, default build
 make test       Built, unit and top-level tests
 make model      Built, both models
 make regs       Built, checks that the generated register files are current
-make mutants    Built, the live rows of the table run in CI, two waived
+make mutants    Built, the live rows of the table run in CI, three waived and
+                three survivors listed as known issues
 make coverage   Built, line, branch and functional coverage of the runs made
                 with JJ_COVERAGE=1, run in CI after make test
 make formal     Built, five proofs in CI, the FEC decoder proofs undecided and
