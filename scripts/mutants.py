@@ -369,7 +369,7 @@ def run(args):
         # A survivor already recorded in the table is a listed known issue,
         # like an expected failure of a test, and is reported without failing
         known = row["status"] == "survived"
-        if outcome == "survived" and known and not waived:
+        if outcome == "survived" and known:
             print(f"{row['id']} survived, a known issue of the table")
         # A row whose line is gone leaves the table, and a later draw adds rows
         if outcome != "killed" and not outcome.startswith("dropped") and not (outcome == "survived" and
