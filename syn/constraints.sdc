@@ -69,15 +69,33 @@ set apb_outputs  [ports_matching output $apb_ports 1]
 set core_inputs  [ports_matching input [concat $apb_ports clk core_clk] 0]
 set core_outputs [ports_matching output $apb_ports 0]
 
+# A unit's neighbours hang on the same clock tree, so its port delays are
+# referred to the clock arrival at one of its own flops (the first by name).
+# Before the clock tree is built that arrival is the ideal edge, as before.
+# After it, a port is launched and captured with the latency of a leaf
+# rather than at the root, which would ask layout to buffer every input
+# flop by the whole insertion delay.
+proc reference_pin {clock} {
+  set names {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+  if {![llength $names]} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+}
+
 proc constrain_ports {clock period inputs outputs} {
   global input_max input_min output_max output_min
+  set reference [reference_pin $clock]
   if {[llength $inputs]} {
-    set_input_delay -clock $clock -max [expr {$input_max * $period}] $inputs
-    set_input_delay -clock $clock -min [expr {$input_min * $period}] $inputs
+    set_input_delay -clock $clock {*}$reference -max [expr {$input_max * $period}] $inputs
+    set_input_delay -clock $clock {*}$reference -min [expr {$input_min * $period}] $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -clock $clock -max [expr {$output_max * $period}] $outputs
-    set_output_delay -clock $clock -min $output_min $outputs
+    set_output_delay -clock $clock {*}$reference -max [expr {$output_max * $period}] $outputs
+    set_output_delay -clock $clock {*}$reference -min $output_min $outputs
   }
 }
 

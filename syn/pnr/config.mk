@@ -59,10 +59,16 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The reset synchronizer and the clock gate are a few cells, and a core
-# sized from their area is narrower than one pitch of the M5 and M6 straps
+# sized from their area is narrower than one pitch of the M5 and M6 straps.
+# The FEC decoder has more pins (4,110) than the edge of a core at 45%
+# utilization can place, so its core is sized at 40%.
 ifneq ($(filter jj_reset_sync jj_clock_gate,$(UNIT)),)
 export DIE_AREA          = 0 0 16 16
 export CORE_AREA         = 2 2 14 14
+else ifeq ($(UNIT),jj_fec_dec)
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
 else
 export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
