@@ -64,8 +64,10 @@ def build(lanes=16, depth_a=256, depth_b=256, classes=4):
         "LANES_B": lanes, "DEPTH_B": depth_b, "CLASSES_B": classes,
     }
     sources = file_list("rtl/jj_dll.f") + file_list("rtl/jj_chk.f") + [HERE / "jj_link_tb.sv"]
+    # Most workers of a run wait on the lock of the first link build, so it
+    # takes half the machine rather than a worker's share
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, 4 // workers)
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, (os.cpu_count() or 2) // min(workers, 2))
     simulator = cocotb_tools.runner.get_runner("verilator")
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-O3",
                   "--output-split", "20000"]
