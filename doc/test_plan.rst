@@ -115,9 +115,10 @@ long_random                Random bit errors, correctable symbols and bursts bey
                            order, no failed flit released, no new flit beyond the far
                            ACK plus the window and credits within the advertised total
                            are checked throughout, counters after each rate and after
-                           the lost lanes, and RETRAINS at each end at most the
-                           injected causes (CRC failures on the wire over
-                           CRC_THRESHOLD, plus lost lanes) (R6)
+                           the lost lanes, read once both ends have been ACTIVE with
+                           no counted flit on the wire for 300 cycles, and RETRAINS at
+                           each end at most the injected causes (CRC failures on the
+                           wire over CRC_THRESHOLD, plus lost lanes) (R6)
 short_random               long_random with 300 packets per rate, about 20,000 cycles    Written
 lane_down                  One lane lost for 200 cycles in mid-traffic, retrain without  Written, long
                            a link-down
@@ -210,14 +211,16 @@ width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycle
 retrain                    CRC-failure bursts one under and one over CRC_THRESHOLD, a    Written
                            silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
                            end, at both at once and with the RETRAIN message lost, a
-                           lost lane, and a retrain during a selective retry, a
-                           go-back walk, a width countdown and at window full. Each
-                           checks delivery, SEQ, ACK and credits across the retrain,
-                           TX_SEQ, RX_SEQ and CREDIT_HELD kept, exact RETRAINS, the
-                           RETRAIN and GO_BACK interrupts and irq at both ends, one
-                           training of at least 64 sequences within TRAIN_TIMEOUT
-                           with phy_wake_req high, and both ends ACTIVE. Long runs
-                           repeat eight of them with lane skew and bit offsets.
+                           lost lane, a retrain during a selective retry, a go-back
+                           walk, a width countdown and at window full, and a burst from
+                           the last data flits on, whose walk resends them after the
+                           drain and the settling time. Each checks delivery, SEQ, ACK
+                           and credits across the retrain, TX_SEQ, RX_SEQ and
+                           CREDIT_HELD kept, exact RETRAINS, the RETRAIN and GO_BACK
+                           interrupts and irq at both ends, one training of at least 64
+                           sequences within TRAIN_TIMEOUT with phy_wake_req high, and
+                           both ends ACTIVE. Long runs repeat eight of them with lane
+                           skew and bit offsets.
 status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
                            equals the go-backs seen on the wire, and DROPPED rises on
                            a lane drop in mid-flit and is 0 otherwise

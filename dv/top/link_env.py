@@ -45,6 +45,7 @@ INT_LINK_UP = 1 << 0
 INT_ERRORS = (1 << 9) | (1 << 10) | (1 << 11)
 STATE_NAMES = ["DISABLED", "TRAIN", "INIT", "ACTIVE", "IDLE_ENTRY", "SLEEP", "WAKE", "RETRAIN"]
 RECEIVE_COUNTERS = ("FLITS_RX", "CORRECTED", "UNCORRECTABLE", "CRC_FAIL", "DUPLICATE")
+WIRE_COUNTS = ("flits_tx", "flits_rx", "corrected", "uncorrectable", "crc_fail", "duplicate", "replayed", "retry_req")
 
 
 class Watchdog(AssertionError):
@@ -485,8 +486,36 @@ class LinkEnv:
             plan.enabled = False
         await self.cycles(cycles or (4 * self.delay + 200 + self.release_delay[1]))
 
+    async def wait_quiet(self, quiet=300, limit=20000, poll=20):
+        """Wait until both ends have been ACTIVE and no counted flit has
+        crossed in either direction for quiet cycles.
+
+        A retrain that starts as the traffic drains can outlast settle(), and
+        the go-back walk that follows it (section 10.2) resends every flit
+        not yet acknowledged, so the counters are read only after that walk.
+        """
+        start = self.cycle
+        mark, seen = self.cycle, None
+        while True:
+            counts = self.wire_counts()
+            states = [await self.ends[name].state() for name in "ab"]
+            if counts != seen or any(state != STATE_ACTIVE for state in states):
+                mark, seen = self.cycle, counts
+            elif self.cycle - mark >= quiet:
+                return self.cycle - start
+            if self.cycle - start > limit:
+                raise Watchdog(f"link not quiet after {limit} cycles, states "
+                               f"{[STATE_NAMES[state] for state in states]}")
+            await self.cycles(poll)
+
+    def wire_counts(self):
+        """Every counter that the channel records predict, both directions."""
+        return tuple(getattr(getattr(self.checkers[name], side), field)
+                     for name in "ab" for side in ("tx", "rx") for field in WIRE_COUNTS)
+
     async def check_counters(self, exact=True, skip=()):
         """Counters of both ends against the channel records, except the (end, counter) pairs in skip."""
+        before = self.wire_counts()
         for name in "ab":
             tx, rx = self.checkers[name].tx, self.checkers[name].rx
             sender = await self.ends[name].counters()
@@ -503,6 +532,11 @@ class LinkEnv:
                 if exact and values[counter] != value:
                     self.errors.append(f"end {owner[id(values)]}: {counter} reads {values[counter]}, "
                                        f"channel model expects {value}")
+
+        # Flits that crossed during the reads leave the comparison void
+        if self.wire_counts() != before:
+            self.errors.append(f"counted flits crossed the wire while the counters were read, channel counts "
+                               f"{before} before the reads and {self.wire_counts()} after")
         self.check()
 
     async def check_credits_quiescent(self):

@@ -1291,6 +1291,7 @@ async def random_errors(dut, packets):
         env.offer("b", packets // 2)
         await env.drain(limit=400000, quiet=20000)
         await env.settle()
+        await env.wait_quiet()
         try:
             await env.check_counters()
         except AssertionError:
@@ -1313,14 +1314,17 @@ async def random_errors(dut, packets):
         lanes_lost += 1
         await env.drain(limit=400000, quiet=30000)
         await env.settle()
+        await env.wait_quiet()
     await env.check_credits_quiescent()
     await check_acknowledged(env)
 
     # Flits of a lost lane are dropped before the FEC decoder and counted
     # nowhere, which the channel model cannot tell, so only what left each
     # end is compared after the lost lanes
-    for name in "ab":
-        counters = await env.ends[name].counters()
+    counts = env.wire_counts()
+    read = {name: await env.ends[name].counters() for name in "ab"}
+    assert env.wire_counts() == counts, "counted flits crossed the wire while the counters were read"
+    for name, counters in read.items():
         tx = env.checkers[name].tx
         for counter, value in (("FLITS_TX", tx.flits_tx), ("REPLAYED", tx.replayed), ("RETRY_REQ", tx.retry_req)):
             assert counters[counter] == value, (f"end {name}: {counter} reads {counters[counter]}, channel model "

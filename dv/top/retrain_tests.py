@@ -288,6 +288,54 @@ async def retrain_crc_burst(dut):
 
 
 # ============================================================================
+# CRC-failure burst as the traffic drains
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retrain_after_drain(dut):
+    """A CRC-failure burst towards end a starts with its last data flits, so
+    end a retrains after end b has delivered them and before their ACK
+    arrives. The walk after the retrain resends them once the drain and the
+    settling time are over, and the counters match the channel model after
+    it."""
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
+    monitor = await retrain_link_up(env)
+    receiver = env.ends["a"]
+    await receiver.write("CRC_THRESHOLD", CRC_LIMIT)
+    await receiver.write("CRC_WINDOW", CRC_WINDOW_MAX)
+
+    # Once end a has accepted its last beat, its next data flit starts a
+    # burst that makes every wire flit of end b uncorrectable until end b
+    # trains, so no ACK of the last flits reaches end a
+    marks = {"burst": None, "on": False}
+
+    def last_flits(record, kind, fields):
+        if marks["burst"] is None and record.data and not env.ends["a"].beats_offered:
+            marks.update(burst=env.cycle, on=True)
+    env.hooks["a"].append(last_flits)
+    env.plans["b"].forced_header = lambda header: marks["on"]
+    env.directions["b"].tap.epoch_listeners.append(lambda live: marks.update(on=False))
+    since = env.cycle
+    env.offer("a", 40)
+    await env.drain()
+    await env.settle()
+    assert marks["burst"] is not None, "no burst after the last beat of end a"
+    assert await receiver.state() != STATE_ACTIVE, "end a is ACTIVE after settling, the retrain came too early"
+    replayed = env.checkers["a"].tx.replayed
+    await env.wait_quiet()
+    walked = env.checkers["a"].tx.replayed - replayed
+    dut._log.info("burst from %d, %d flits resent after settling", marks["burst"], walked)
+    assert walked, "no flit of end a resent after the retrain"
+    await check_retrains(env, monitor, since, 1)
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await check_sequences(env)
+    await env.check_interrupts(INT_RETRAIN | INT_ERRORS)
+    env.finish()
+
+
+# ============================================================================
 # Silent far end
 # ============================================================================
 

@@ -22,6 +22,10 @@ def test_retrain_crc_burst_skew():
     run("retrain_crc_burst", JJ_BURST="over", JJ_SKEW="words")
 
 
+def test_retrain_after_drain():
+    run("retrain_after_drain")
+
+
 def test_retrain_silent():
     run("retrain_silent")
 
