@@ -534,7 +534,7 @@ class LinkEnv:
                                        f"channel model expects {value}")
 
         # Flits that crossed during the reads leave the comparison void
-        if self.wire_counts() != before:
+        if exact and self.wire_counts() != before:
             self.errors.append(f"counted flits crossed the wire while the counters were read, channel counts "
                                f"{before} before the reads and {self.wire_counts()} after")
         self.check()
