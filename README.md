@@ -96,7 +96,6 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Long random run at seed 3 | `make long` with `JJ_SEED=3` fails on this version. After the lost lanes, end a reads FLITS_TX 8444 and REPLAYED 1692, 8 below the flits and replays that the channel model saw on its lanes, and end b reads FLITS_RX 8 below the model. The retrain chains are gone (every retrain in the run is stamped once), and the cause of the difference is not found. Seeds 1, 2, 4 and 5 pass on this version, so the run passes at four of the five seeds 1 to 5. |
 | Mutant survivors M61, M65 and M66 | M65 (the ALIGNED mark set for one cycle at the start of a training) and M66 (a duplicate of a flit already read into the reorder output queue accepted again) survive their tests and need new ones. M61 drops the reset of a one-cycle delay flop of the width control that no output reads before it is loaded, and is not proved equivalent. `make mutants` reports a survivor recorded in the table without failing, as an expected failure. |
 | First WIDTH_REQ of a widening after a wake | `test_width_idle_coincide` and its long runs are expected failures. In the widening from x8 to x16 that follows the wake, the first WIDTH_REQ flit can start before the returning lanes end their first training sequence (one word slot early at end a as requester, and with no complete sequence at end b as responder in the coverage build of CI), where section 8.3 of the specification asks for a complete sequence first. The other width tests meet the rule, which the channel model checks in every width test. |
 | Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
