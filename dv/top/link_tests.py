@@ -1318,9 +1318,9 @@ async def random_errors(dut, packets):
     await env.check_credits_quiescent()
     await check_acknowledged(env)
 
-    # Flits of a lost lane are dropped before the FEC decoder and counted
-    # nowhere, which the channel model cannot tell, so only what left each
-    # end is compared after the lost lanes
+    # Flits of a lost lane are dropped before the FEC decoder and counted in
+    # DROPPED, which the channel model does not predict exactly, so only what
+    # left each end is compared after the lost lanes
     counts = env.wire_counts()
     read = {name: await env.ends[name].counters() for name in "ab"}
     assert env.wire_counts() == counts, "counted flits crossed the wire while the counters were read"
