@@ -221,6 +221,8 @@ Flits start at a sequence boundary and follow each other without a gap, so a fli
 
 Lane transmit stripes the flit taken with stamp.switch_flit at tx_width_next and keeps that width in its own register until the flits stop. At the same boundary it ends the training of the lanes below the new width, so their scramblers send the switch flit from the seed. The leaving lanes send their scrambler masks until the power manager disables them. The power manager must show the new width on tx_width before the next sequence boundary, 8 word slots after the start of the switch flit, and lane transmit asserts this there.
 
+Before a widening is requested, its returning lanes train beside the flits. Lane transmit marks a lane in tx_trained from the cycle in which the RESEED word of a whole training sequence reaches phy_tx_data, and the mark clears with the lane's enable or training request. The power manager requests the first WIDTH_REQ from the message scheduler only once every returning lane is marked, so the flit that carries it is built after that word.
+
 A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits.
 
 The switch takes no flit slot, so under full load the TX stream stalls no longer than it does in steady state at the narrower width. At x2 a flit leaves every 8 word slots, and the lane FIFO and the builder credits pass that rate back to the packer. The packer accepts a 16-slot beat whenever its slot FIFO has room, and each flit frees 15 slots, so the longest run without an accepted beat is two flit times at x2, about 17 cycles at 15 strobes in 16. A narrowing first fills the 6 lane FIFO entries while the stream keeps running. A change back to x16 drains the FIFO at one flit per word slot through the unchanged fall-through path, so the TX latency returns to its x16 figure.

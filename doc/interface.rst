@@ -649,7 +649,7 @@ The far PHY can report the leaving lanes down while their last words at the old 
 
 The transmitter enables the returning lanes and sends training sequences on them (section 5.5), while the active lanes carry flits. It then sends WIDTH_REQ with the new width. The far receiver enables the returning lanes when it receives WIDTH_REQ, aligns them against the active lanes, and answers WIDTH_GRANT once they are aligned. On the grant the transmitter runs the countdown. The returning lanes carry training sequences up to the switch flit and flit words from it on, each scrambler starting from its seed.
 
-The transmitter sends the first WIDTH_REQ once the returning lanes have sent one complete training sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
+The transmitter sends the first WIDTH_REQ once every returning lane has sent one complete training sequence since its enable, so the flit that carries the request starts on the wire after the last word of that sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
 
 If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
 

@@ -13,6 +13,9 @@ interface jj_lane_ctl_if;
   depth_code_e                       tx_depth;
   logic                              tx_flits;
 
+  // Lanes that have sent a whole training sequence since their enable
+  logic        [      MAX_LANES-1:0] tx_trained;
+
   // Transmit width switch: a granted change waits for its countdown while
   // tx_switch_arm is high, and tx_switch marks the take of the switch flit
   width_e                            tx_width_next;
@@ -46,6 +49,7 @@ interface jj_lane_ctl_if;
       output tx_aligned,
       output tx_depth,
       output tx_flits,
+      input tx_trained,
       output tx_width_next,
       output tx_switch_arm,
       input tx_switch,
@@ -71,6 +75,7 @@ interface jj_lane_ctl_if;
       input tx_aligned,
       input tx_depth,
       input tx_flits,
+      output tx_trained,
       input tx_width_next,
       input tx_switch_arm,
       output tx_switch,

@@ -423,7 +423,6 @@ module jj_power_mgr
       .tx_keep            (width_tx_keep),
       .rx_keep            (width_rx_keep),
       .train_fresh        (train_fresh),
-      .sequence_end       (sequence_end),
       .flit_sent          (flit_sent),
       .peer_valid         (peer.valid),
       .peer_msg           (peer.hdr.msg),
@@ -433,6 +432,7 @@ module jj_power_mgr
       .tx_switch          (lane.tx_switch),
       .tx_switch_seq      (lane.tx_switch_seq),
       .tx_returning       (tx_returning),
+      .tx_trained         (lane.tx_trained[LANES-1:0]),
       .rx_width           (width_clamp(peer_width, LANES)),
       .rx_width_next      (rx_width_next),
       .rx_switch_arm      (lane.rx_switch_arm),
@@ -457,6 +457,12 @@ module jj_power_mgr
   );
 
   assign lane.rx_width_next = rx_width_next;
+
+  // Lanes above LANES never train
+  if (LANES < MAX_LANES) begin : g_unused_trained
+    logic unused_trained;
+    assign unused_trained = ^lane.tx_trained[MAX_LANES-1:LANES];
+  end
 
   // Leaving lanes of a placed narrowing are no longer watched for lane loss
   assign next_mask = LANES'(width_mask(rx_width_next, LANES));

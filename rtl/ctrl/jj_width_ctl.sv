@@ -26,7 +26,6 @@ module jj_width_ctl
     input logic tx_keep,
     input logic rx_keep,
     input logic train_fresh,
-    input logic sequence_end,
     input logic flit_sent,
 
     // Trusted peer header
@@ -40,6 +39,7 @@ module jj_width_ctl
     input  logic               tx_switch,
     input  seq_t               tx_switch_seq,
     output logic   [LANES-1:0] tx_returning,
+    input  logic   [LANES-1:0] tx_trained,
 
     // Receive side
     input  width_e             rx_width,
@@ -74,8 +74,6 @@ module jj_width_ctl
   localparam int unsigned LOAD_BITS = WINDOW_BITS + 1;
   localparam int unsigned PRODUCT_BITS = LOAD_BITS + 9;
   localparam int unsigned FLITS_PER_LANE = 60;
-  localparam int unsigned TRAIN_LEAD = 2;
-  localparam int unsigned LEAD_BITS = $clog2(TRAIN_LEAD + 1);
 
   typedef enum logic [1:0] {
     TX_IDLE  = 2'd0,
@@ -163,7 +161,6 @@ module jj_width_ctl
   // ==========================================================================
 
   tx_state_e                     tx_state;
-  logic      [    LEAD_BITS-1:0] lead;
   logic      [   RETRY_BITS-1:0] request_timer;
   logic      [   TIMER_BITS-1:0] grant_timer;
   logic                          requested;
@@ -222,7 +219,6 @@ module jj_width_ctl
       tx_width     <= WIDTH_X2;
       tx_new       <= WIDTH_X2;
       tx_returning <= '0;
-      lead         <= '0;
     end else begin
       if (train_fresh) begin
         tx_width <= width_clamp(sw_width, LANES);
@@ -238,7 +234,6 @@ module jj_width_ctl
           TX_IDLE: begin
             if (tx_starting) begin
               tx_new <= target;
-              lead   <= '0;
               if (target > tx_width) begin
                 tx_state     <= TX_TRAIN;
                 tx_returning <= LANES'(width_mask(target, LANES) & ~width_mask(tx_width, LANES));
@@ -247,11 +242,10 @@ module jj_width_ctl
               end
             end
           end
+          // Lane transmit marks a lane once its RESEED word is on the wire,
+          // so the first WIDTH_REQ follows a whole sequence on every lane
           TX_TRAIN: begin
-            if (sequence_end) begin
-              lead <= lead + 1'b1;
-            end
-            if (lead == LEAD_BITS'(TRAIN_LEAD)) begin
+            if ((tx_returning & ~tx_trained) == '0) begin
               tx_state <= TX_REQ;
             end
           end

@@ -16,6 +16,7 @@ module jj_width_ctl_chk
     input logic               tx_switch_arm,
     input logic               tx_switch,
     input logic   [LANES-1:0] tx_returning,
+    input logic   [LANES-1:0] tx_trained,
     input width_e             rx_width,
     input width_e             rx_width_next,
     input logic               rx_switch_arm,
@@ -70,6 +71,11 @@ module jj_width_ctl_chk
   tx_request_in_change :
   assert property (disable iff (!reset_seen || rst || !armed_q) request_want |-> tx_busy);
 
+  // Every returning lane has sent a whole sequence before any WIDTH_REQ
+  request_after_training :
+  assert property (disable iff (!reset_seen || rst || !armed_q) request_want |-> (tx_returning &
+      ~tx_trained) == '0);
+
   returning_idle :
   assert property (disable iff (!reset_seen || rst || !armed_q) !tx_busy |-> tx_returning == '0);
 
@@ -108,6 +114,7 @@ bind jj_width_ctl jj_width_ctl_chk #(
     .tx_switch_arm(tx_switch_arm),
     .tx_switch    (tx_switch),
     .tx_returning (tx_returning),
+    .tx_trained   (tx_trained),
     .rx_width     (rx_width),
     .rx_width_next(rx_width_next),
     .rx_switch_arm(rx_switch_arm),

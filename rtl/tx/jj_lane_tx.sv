@@ -312,6 +312,26 @@ module jj_lane_tx
     assign phy_tx_data[lane*WORD_BITS+:WORD_BITS] = word_q;
   end
 
+  // ==========================================================================
+  // Trained lanes
+  // ==========================================================================
+  // A lane trains only from a boundary at which its clock runs, so a RESEED
+  // word sent as training closes a whole sequence. The mark rises as that
+  // word reaches phy_tx_data and clears with the enable or the request.
+
+  logic [LANES-1:0] trained;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trained <= '0;
+    end else begin
+      trained <= phy_tx_lane_en & ctl.tx_train[LANES-1:0] &
+          (trained | (train & {LANES{phy_tx_strobe && reseed}}));
+    end
+  end
+
+  assign ctl.tx_trained = MAX_LANES'(trained);
+
   // Training requests of lanes above LANES have no lane to act on
   if (LANES < MAX_LANES) begin : g_unused_train
     logic unused_train;

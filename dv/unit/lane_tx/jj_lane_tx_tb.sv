@@ -23,12 +23,13 @@ module jj_lane_tx_tb
     input  logic [MSG_BITS-1:0] stamp_msg,
     input  logic                stamp_switch_flit,
 
-    input logic [WIDTH_CODE_BITS-1:0] tx_width,
-    input logic [      MAX_LANES-1:0] tx_train,
-    input logic                       tx_live,
-    input logic                       tx_aligned,
-    input logic [                1:0] tx_depth,
-    input logic                       tx_flits,
+    input  logic [WIDTH_CODE_BITS-1:0] tx_width,
+    input  logic [      MAX_LANES-1:0] tx_train,
+    input  logic                       tx_live,
+    input  logic                       tx_aligned,
+    input  logic [                1:0] tx_depth,
+    input  logic                       tx_flits,
+    output logic [      MAX_LANES-1:0] tx_trained,
 
     input  logic [WIDTH_CODE_BITS-1:0] tx_width_next,
     input  logic                       tx_switch_arm,
@@ -66,6 +67,7 @@ module jj_lane_tx_tb
   assign ctl.tx_aligned    = tx_aligned;
   assign ctl.tx_depth      = depth_code_e'(tx_depth);
   assign ctl.tx_flits      = tx_flits;
+  assign tx_trained        = ctl.tx_trained;
   assign ctl.tx_width_next = width_e'(tx_width_next);
   assign ctl.tx_switch_arm = tx_switch_arm;
   assign tx_switch         = ctl.tx_switch;

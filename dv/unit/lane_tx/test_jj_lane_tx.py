@@ -132,6 +132,9 @@ class Harness:
         self.switches = []
         self.wait_takes = 0
         self.armed_before = 0
+        self.sequence_run = [0] * self.lanes
+        self.trained = 0
+        self.held_before = 0
         self.restart()
 
     def restart(self):
@@ -188,6 +191,10 @@ class Harness:
         await FallingEdge(dut.clk)
         self.cycle += 1
 
+        # Inputs of the cycle before, for the trained lanes
+        presented = self.strobe_before
+        held = self.held_before
+
         # Lane enables move only in the cycle after a strobe
         if in_reset:
             self.lane_en = 0
@@ -219,6 +226,7 @@ class Harness:
         dut.tx_depth.value = lm.DEPTH_CODES[self.depth]
         dut.tx_live.value = self.live
         dut.tx_aligned.value = self.aligned
+        self.held_before = self.lane_en & self.train
 
         await ReadOnly()
         take = int(dut.stamp_take.value)
@@ -232,6 +240,7 @@ class Harness:
         if in_reset:
             assert pop == 0 and take == 0, "transfer taken in reset"
             return
+        self.check_trained(presented, held, wire, int(dut.tx_trained.value))
 
         # Switch flit taken in the cycle before
         assert tx_switch == int(self.switch_taken is not None), f"tx_switch {tx_switch}"
@@ -298,6 +307,27 @@ class Harness:
                 self.stats["null_at_full_load"] += int(self.builder.rate == 1.0)
 
         self.check_wire(strobe, wire)
+
+    def check_trained(self, presented, held, wire, trained):
+        """A lane is marked trained from the cycle in which the RESEED word of
+        a whole training sequence reaches phy_tx_data, as long as it stays
+        enabled and asked to train."""
+        closed = 0
+        for lane in range(self.lanes):
+            if not presented:
+                continue
+            fields = lm.ts_fields((wire >> (lm.WORD_BITS * lane)) & lm.WORD_MASK)
+            position = None if fields is None or fields["lane"] != lane else fields["wcount"] % lm.TS_SEQ_WORDS
+            if position is None or position != self.sequence_run[lane]:
+                self.sequence_run[lane] = 0
+            if position is not None and position == self.sequence_run[lane]:
+                self.sequence_run[lane] += 1
+                if self.sequence_run[lane] == lm.TS_SEQ_WORDS:
+                    self.sequence_run[lane] = 0
+                    closed |= 1 << lane
+        self.trained = held & (self.trained | closed)
+        assert trained == self.trained, f"tx_trained {trained:#x}, lanes {self.trained:#x} expected from the wire"
+        self.stats["trained_marks"] += bin(closed & held).count("1")
 
     def taken(self, flit, pushed, switch):
         """A flit stamped for the wire, with its switch, cancel and ignore
@@ -673,7 +703,7 @@ async def lane_clock_gating(dut):
 
     stats = harness.stats
     dut._log.info("%d lane cycles with the clock stopped, flits: %s", stopped, dict(stats))
-    assert stopped > 1000 and stats["checked"] > 100
+    assert stopped > 1000 and stats["checked"] > 100 and stats["trained_marks"] > 50
 
 
 @cocotb.test()

@@ -39,6 +39,7 @@ module tb_jj_power_mgr
     output logic                 tx_aligned,
     output logic [          1:0] tx_depth,
     output logic                 tx_flits,
+    input  logic [MAX_LANES-1:0] tx_trained,
     output logic [          2:0] rx_width,
     input  logic [MAX_LANES-1:0] rx_aligned,
     input  logic                 rx_ts_valid,
@@ -114,6 +115,7 @@ module tb_jj_power_mgr
   assign tx_aligned               = lane.tx_aligned;
   assign tx_depth                 = lane.tx_depth;
   assign tx_flits                 = lane.tx_flits;
+  assign lane.tx_trained          = tx_trained;
   assign rx_width                 = lane.rx_width;
   assign lane.rx_aligned          = rx_aligned;
   assign lane.rx_ts_valid         = rx_ts_valid;

@@ -148,6 +148,7 @@ class PowerBench:
         self.events = {"link_up": 0, "link_down": 0, "train_timeout": 0, "retrain": 0,
                        "retrain_done": 0}
         self.stamped = []
+        self.request_trained = []
         self.ready_delay = 0
         self.credit_headers = 0
         self.peer = None
@@ -162,6 +163,10 @@ class PowerBench:
         self.idle_peer = None
         self.far_asleep = False
         self.wire_data = 0
+        self.strobes = 0
+        self.sequence_lanes = 0
+        self.trained = 0
+        self.enabled_before = 0
         self.counts = {"width_change": 0, "width_fail": 0, "idle_enter": 0, "idle_exit": 0}
 
     async def start(self, peer, sw_width, train_timeout=0x10000, health_timeout=0x1000,
@@ -212,6 +217,7 @@ class PowerBench:
         dut.wire_flit.value = 0
         dut.tx_switch.value = 0
         dut.tx_switch_seq.value = 0
+        dut.tx_trained.value = 0
         dut.rx_switch.value = 0
         dut.rx_switch_placed.value = 0
         dut.rx_switch_seq_valid.value = 0
@@ -273,6 +279,7 @@ class PowerBench:
         dut.rx_ts_aligned.value = peer.mark()
         dut.phy_tx_strobe.value = int(strobe)
         dut.phy_rx_lane_up.value = self.lane_up
+        self.lane_transmit(strobe)
 
         # Wire flits of the DUT, data at the chosen load, and the switch flit
         # of a countdown some flits after the arm
@@ -334,6 +341,25 @@ class PowerBench:
         for name, value in self.force.items():
             getattr(dut, name).value = value
 
+    def lane_transmit(self, strobe):
+        """Trained lanes of lane transmit: a lane trains from a sequence
+        boundary at which it has been enabled for a cycle, and is marked once
+        the RESEED word of that sequence goes out."""
+        dut = self.dut
+        requested = int(dut.tx_train.value) & ((1 << self.lanes) - 1)
+        enabled = int(dut.phy_tx_lane_en.value)
+        if strobe:
+            phase = self.strobes % SEQUENCE_WORDS
+            if phase == 0:
+                self.sequence_lanes = requested & enabled & self.enabled_before
+            self.sequence_lanes &= enabled
+            if phase == SEQUENCE_WORDS - 1:
+                self.trained |= self.sequence_lanes & requested
+            self.strobes += 1
+        self.trained &= requested & enabled
+        self.enabled_before = enabled
+        dut.tx_trained.value = self.trained
+
     def far_header(self):
         """Header of the next far flit: CREDIT rotation, INIT_DONE when due."""
         peer = self.peer
@@ -358,6 +384,8 @@ class PowerBench:
 
     def stamp(self, kind, arg):
         self.stamped.append((kind, arg))
+        if kind == CTL_WIDTH_REQ:
+            self.request_trained.append(self.trained)
         if self.idle_peer:
             self.idle_peer(kind, arg)
         peer = self.peer
@@ -689,17 +717,22 @@ async def width_transmit_changes(dut):
     assert int(dut.tx_width_status.value) == 1 and int(dut.width_busy.value) == 0
     assert bench.counts["width_change"] == 1 and bench.counts["width_fail"] == 0
 
-    # Widening back: returning lanes train while the flits run
+    # Widening back: returning lanes train while the flits run, and no
+    # WIDTH_REQ leaves until lane transmit marks every one of them trained
     bench.stamped.clear()
+    bench.request_trained.clear()
     dut.sw_width.value = top
     returning = lane_mask(top) & ~lane_mask(1)
     await bench.run_until(lambda: int(dut.tx_train.value) == returning, 50, "returning lanes")
     assert int(dut.tx_flits.value) == 1
-    started = bench.cycle
+    bench.force = {"tx_trained": returning & ~(1 << (bench.lanes - 1))}
     await bench.run(3)
     assert int(dut.phy_tx_lane_en.value) == lane_mask(top)
+    await bench.run(300)
+    assert not bench.stamped and int(dut.width_busy.value) == 1, "WIDTH_REQ with a returning lane untrained"
+    bench.force = {}
     await grant_when_requested(bench, top)
-    assert bench.cycle - started >= SEQUENCE_WORDS + 30, "WIDTH_REQ before a training sequence"
+    assert bench.request_trained[0] & returning == returning, "WIDTH_REQ before a training sequence"
     assert int(dut.tx_train.value) == returning
     await bench.run_until(lambda: int(dut.tx_width.value) == top, 400, "widen switch")
     await bench.step()
