@@ -271,7 +271,7 @@ The block has two clock domains. The core clock (533.33 MHz) runs every datapath
 
 Each domain has its own active-low reset input, asserted asynchronously and released through ``jj_reset_sync``. The core reset is also synchronized into the APB domain, so the slave can fail accesses while the core is in reset. Every flop takes the released reset synchronously, control state is always reset, and wide datapath registers that a reset valid bit qualifies are not. A core reset alone takes the link down and makes APB accesses fail with PSLVERR. An APB reset alone leaves the link running. The interface specification gives the exact behavior of each.
 
-The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain.
+The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain. It counts a training sequence towards the 64 or 8 of a training only when the conditions of the training already held in the cycle before its first word, which is the cycle whose ALIGNED mark that word carries.
 
 The power and link manager is split into the parts listed in the table below. The link state machine, training, retrain triggers and lane enables stay in ``jj_power_mgr``, which instantiates the other three.
 

@@ -475,7 +475,7 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
+2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.

@@ -406,6 +406,12 @@ class WireTap:
         self.enabled_at = [None] * lanes
         self.trained_at = [None] * lanes
 
+        # Runs of training on lane 0, each with its whole sequences, the
+        # cycle of the first word of each and whether every word of it
+        # carried ALIGNED = 1
+        self.trainings = []
+        self.open_sequence = None
+
     def reset(self):
         self.framed = False
         self.word_index = 0
@@ -452,6 +458,7 @@ class WireTap:
         self._follow_sequences(words, lane_en)
         if not lane_en & 1:
             self.reset()
+            self.open_sequence = None
             return out
         for lane, word in garbage.items():
             out[lane] = word
@@ -470,8 +477,11 @@ class WireTap:
             if not self.in_training or lane0["live"] != self.live:
                 self.in_training = True
                 self.live = lane0["live"]
+                self.trainings.append({"cycle": cycle, "live": lane0["live"], "aligned_at": None,
+                                       "sequences": [], "end": None})
                 for listener in self.epoch_listeners:
                     listener(lane0["live"])
+            self._follow_training(cycle, lane0)
             self.training_seen += 1
             self.wcount_base = (self.strobes, lane0["wcount"])
             self.switch_at = None
@@ -480,8 +490,11 @@ class WireTap:
             self.word_index = 0
             self.words = []
             return out
+        self.open_sequence = None
         if not self.framed:
             return out
+        if self.in_training and self.trainings and self.trainings[-1]["end"] is None:
+            self.trainings[-1]["end"] = cycle
         self.in_training = False
         if self.word_index == 0 and self.switch_at == self.count:
             self.width = self.switch_width
@@ -572,6 +585,26 @@ class WireTap:
                 self.sequence_run[lane] = 0
                 if self.trained_at[lane] is None:
                     self.trained_at[lane] = self.strobes
+
+    def _follow_training(self, cycle, fields):
+        training = self.trainings[-1]
+        if fields["aligned"] and training["aligned_at"] is None:
+            training["aligned_at"] = cycle
+        position = fields["wcount"] % 8
+        run = self.open_sequence
+        if position == 0:
+            run = {"cycle": cycle, "aligned": bool(fields["aligned"]), "words": 0}
+        elif run is None or run["words"] != position:
+            run = None
+        if run is not None:
+            run["words"] += 1
+            run["aligned"] = run["aligned"] and bool(fields["aligned"])
+            if fields["reseed"] != int(position == 7):
+                run = None
+            elif position == 7:
+                training["sequences"].append(run)
+                run = None
+        self.open_sequence = run
 
     def wcount(self):
         """Wire-word count of the current word slot, from the last training word."""

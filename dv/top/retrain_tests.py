@@ -7,18 +7,21 @@ import os
 import cocotb
 from cocotb.triggers import Combine
 
+from idle_tests import idle_setup, sleep_both, wake_both
 from jj_channel import UNCORRECTABLE, random_skews
 from jj_link_model import COUNTDOWN_START, decode_msg
 from link_env import INT_ERRORS, STATE_ACTIVE, STATE_NAMES
-from link_power import (CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE, PowerEnv,
-                        power_link_up)
+from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE,
+                        STATE_RETRAIN, PowerEnv, power_link_up)
 
 INT_GO_BACK = 1 << 11
 MSG_RETRAIN = 8 << 5
 
-# Training of section 5.5: 64 sequences of 8 word slots once aligned
+# Training of section 5.5: 64 sequences of 8 word slots once aligned, 8 in
+# a wake
 SEQUENCE_WORDS = 8
 TRAINING_SEQUENCES = 64
+WAKE_SEQUENCES = 8
 
 # Limits written for these tests
 TRAIN_LIMIT = 2048
@@ -551,3 +554,77 @@ async def retrain_window_full(dut):
                 f"end {name}: {register} {before[name][register]} before the retrain, {after[name][register]} after"
     env.rx_stall["b"] = False
     await finish_retrain(env, monitor, since, 1, INT_RETRAIN | INT_ERRORS)
+
+
+# ============================================================================
+# Whole training sequences after alignment
+# ============================================================================
+
+
+def check_training_runs(env, since, live, due, wake=False):
+    """Whole sequences that each direction sent in its training runs since
+    cycle since, after the conditions of section 5.5 held.
+
+    Every word of such a sequence carries ALIGNED = 1. In a wake the
+    sequence also starts no earlier than the far end's first ALIGNED word
+    of that wake can have reached this end, so the count is an upper bound
+    on the sequences sent after the end knew, and at least due must remain.
+    """
+    for name in "ab":
+        far = env.far(name)
+        runs = [run for run in env.directions[name].tap.trainings if run["cycle"] >= since and run["end"] is not None]
+        if not runs:
+            env.errors.append(f"{name}->{far}: no completed training since cycle {since}")
+        for run in runs:
+            if run["live"] != live:
+                env.errors.append(f"{name}->{far}: training at cycle {run['cycle']} with LIVE = {run['live']}")
+            start = run["aligned_at"]
+            if wake and start is not None:
+                marks = [other["aligned_at"] for other in env.directions[far].tap.trainings
+                         if other["cycle"] <= run["end"] and other["aligned_at"] is not None]
+                start = max(start, marks[-1] + env.directions[far].delay) if marks else None
+            whole = [sequence for sequence in run["sequences"]
+                     if start is not None and sequence["aligned"] and sequence["cycle"] >= start]
+            env.dut._log.info("%s->%s training from cycle %d to %s: %d whole sequences, %d after the "
+                              "conditions held", name, far, run["cycle"], run["end"], len(run["sequences"]),
+                              len(whole))
+            if len(whole) < due:
+                env.errors.append(f"{name}->{far}: training from cycle {run['cycle']} to {run['end']} sent "
+                                  f"{len(whole)} whole sequences after the conditions held, at least {due} due")
+    env.check()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def training_sequences(dut):
+    """TRAIN at bring-up, a RETRAIN under traffic and a WAKE, each counted
+    in whole training sequences on the wire of both directions."""
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    skew_lanes(env)
+    await power_link_up(env)
+    check_training_runs(env, 0, 0, TRAINING_SEQUENCES)
+
+    # Retrain on request, under traffic
+    env.offer("a", 40)
+    env.offer("b", 40)
+    await env.cycles(300)
+    since = env.cycle
+    await request(env, env.rng.choice("ab"))
+    await env.wait_states((STATE_RETRAIN,), limit=2000, names=env.rng.choice("ab"), poll=10)
+    await env.wait_active_again()
+    check_training_runs(env, since, 1, TRAINING_SEQUENCES)
+    await env.drain()
+
+    # Sleep, then a wake on a beat at either end
+    await idle_setup(env)
+    await sleep_both(env)
+    since = env.cycle
+    env.offer(env.rng.choice("ab"), 1)
+    await wake_both(env)
+    check_training_runs(env, since, 1, WAKE_SEQUENCES, wake=True)
+    for name in "ab":
+        await env.set_ctrl(name, idle=False)
+    await env.drain(limit=60000, quiet=4000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_interrupts(ALLOWED_IDLE | INT_RETRAIN | INT_GO_BACK)
+    env.finish()

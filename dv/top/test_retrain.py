@@ -40,6 +40,11 @@ def test_retrain_training_length():
     run("retrain_request", JJ_WHERE="b", JJ_PHASES="quiet", JJ_TRAINING_MIN=1)
 
 
+# Whole sequences after alignment in TRAIN, RETRAIN and WAKE, on the wire
+def test_training_sequences():
+    run("training_sequences", JJ_SKEW="both")
+
+
 def test_retrain_lane_lost():
     run("retrain_lane_lost")
 

@@ -206,6 +206,8 @@ module jj_power_mgr
   logic                  peer_fresh;
   logic                  final_sequence;
   logic [COUNT_BITS-1:0] last_sequence;
+  logic                  count_ready_q;
+  logic                  sequence_whole;
 
   assign own_live = state != STATE_TRAIN;
   assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
@@ -221,12 +223,10 @@ module jj_power_mgr
   // The two receivers align at different times after SLEEP, so a wake counts
   // its short run only once the far end's ALIGNED mark has arrived as well.
   // The later receiver is then aligned before either end stops training.
-  // The first sequence end counted can close a partial sequence, so a wake
-  // counts one end more to send WAKE_SEQUENCES whole sequences.
   assign count_ready = train_ready && (state != STATE_WAKE || peer_aligned);
-  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES) :
+  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES - 1) :
       COUNT_BITS'(TRAIN_SEQUENCES - 1);
-  assign final_sequence = training && count_ready && sequences >= last_sequence;
+  assign final_sequence = training && count_ready && sequence_whole && sequences >= last_sequence;
 
   // ==========================================================================
   // Triggers
@@ -656,7 +656,8 @@ module jj_power_mgr
       // first training word, so only sequences sent as training count
       if (!training || !count_ready) begin
         sequences <= '0;
-      end else if (sequence_end && lane_training && sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
+      end else if (sequence_end && lane_training && sequence_whole &&
+                   sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
         sequences <= sequences + 1'b1;
       end
       if (!training) begin
@@ -664,6 +665,27 @@ module jj_power_mgr
       end else if (train_timer != '1) begin
         train_timer <= train_timer + 1'b1;
       end
+    end
+  end
+
+  // Whole sequences
+  // A sequence counts only when the conditions already held in the cycle
+  // before its first word, which is the cycle whose ALIGNED mark that word
+  // carries. A sequence already under way when they come true is not one
+  // of the N.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      count_ready_q <= 1'b0;
+    end else begin
+      count_ready_q <= training && count_ready && !start_training;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || start_training || !training || !count_ready) begin
+      sequence_whole <= 1'b0;
+    end else if (phy_tx_strobe && phase == '0) begin
+      sequence_whole <= count_ready_q;
     end
   end
 
