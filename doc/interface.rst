@@ -653,6 +653,8 @@ The transmitter sends the first WIDTH_REQ once every returning lane has sent one
 
 If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
 
+A receiver that has granted a change drops it when no countdown header has placed the switch flit within TRAIN_TIMEOUT cycles of the later of the last WIDTH_REQ it received and the last WIDTH_GRANT it sent. It then disables any returning lanes and keeps its width, and the change is no longer in progress at the receiver (section 9.1). Each grant answers a request that the transmitter sent after its first, so a receiver whose every grant was lost drops the change only after the transmitter has abandoned it. A WIDTH_REQ that arrives after that is treated as a new request. TRAIN_TIMEOUT must therefore exceed the time from a WIDTH_GRANT to its first countdown header at the receiver, which is the round trip of the link plus up to 8 wire flits.
+
 8.4 Countdown and switch
 ------------------------
 
@@ -674,7 +676,7 @@ An end requests idle when IDLE_EN is 1, it is ACTIVE, and for IDLE_TIME consecut
 - Its receiver has nothing missing below H and no retry request pending.
 - Its TX stream offers nothing (tx_tvalid low) and the packer holds no slot.
 - tx_wake is low, and no CREDIT value has changed since it was last sent.
-- No width change is in progress, at its transmitter or its receiver.
+- No width change is in progress, at its transmitter or its receiver. At the receiver a change is in progress from the WIDTH_REQ that it accepts until the switch flit, or until it drops the change (section 8.3).
 
 The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits. To ensure this, an end stops new data flits when it decides to send either message and stamps it only after 16 consecutive wire flits without data, with its replay buffer empty, because data flits already on their way to the lanes are still sent. The request counts as outstanding from that decision.
 

@@ -54,6 +54,12 @@ def test_width_lane_never_up():
     run("width_lane_never_up")
 
 
+# Every WIDTH_GRANT lost: the far receiver drops its grant and accepts idle
+@pytest.mark.parametrize("change", ["widen", "narrow"])
+def test_width_grants_lost(change):
+    run("width_grants_lost", JJ_CHANGE=change)
+
+
 def test_width_lane_down_countdown():
     run("width_lane_down_countdown")
 

@@ -6,9 +6,10 @@ import os
 
 import cocotb
 
+from idle_tests import idle_setup, sleep_both, wake_both
 from jj_link_model import COUNTDOWN_START
 from link_env import INT_ERRORS, RECEIVE_COUNTERS
-from link_power import (ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
+from link_power import (ALLOWED_IDLE, ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
                         lane_mask, power_link_up)
 
 WIDTHS = (2, 4, 8, 16)
@@ -293,6 +294,66 @@ async def width_lane_never_up(dut):
         assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
     env.directions["a"].hold_lane(dead, False)
     await finish_width(env, ALLOWED_WIDTH | INT_WIDTH_FAIL)
+
+
+def is_grant(header):
+    message = header & 0x7FF
+    return not message & 0x600 and (message >> 5) & 0xF == 3
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_grants_lost(dut):
+    """Every WIDTH_GRANT of a change fails its CRC (JJ_CHANGE widen or narrow).
+
+    End a abandons the change with WIDTH_FAIL, end b drops its grant within
+    TRAIN_TIMEOUT of the last request (section 8.3), and an idle request of
+    end a is then accepted. The change is made after the wake.
+    """
+    kind = option("JJ_CHANGE", "widen")
+    timeout = 3000
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    await power_link_up(env)
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", timeout)
+    env.offer("a", 20)
+    env.offer("b", 20)
+    narrow = env.lanes // 2
+    if kind == "widen":
+        await change(env, "a", narrow)
+        target = env.lanes
+    else:
+        target = narrow
+
+    # Grants of b fail at a until a gives up
+    env.plans["b"].forced_header = is_grant
+    await env.set_ctrl("a", width=target)
+    start = env.cycle
+    while not (await env.interrupts("a")) & INT_WIDTH_FAIL:
+        assert env.cycle - start < 3 * timeout, "no WIDTH_FAIL at end a"
+        await env.cycles(100)
+    env.plans["b"].forced_header = None
+    dut._log.info("WIDTH_FAIL %d cycles after the new target", env.cycle - start)
+    status = await env.status("a")
+    assert status["tx_width"] == (narrow if kind == "widen" else env.lanes) and not status["busy"], \
+        f"end a after WIDTH_FAIL: {status}"
+
+    # b's grant lapses at most TRAIN_TIMEOUT after the last request, which
+    # a may still repeat once after it gave up
+    await env.drain()
+    requested = env.cycle
+    await idle_setup(env, requesters="a")
+    await sleep_both(env, limit=2 * timeout + 2000)
+    dut._log.info("SLEEP %d cycles after IDLE_EN", env.cycle - requested)
+
+    # A failed width is requested again once the link has left ACTIVE
+    env.offer("a", 1)
+    await wake_both(env)
+    await env.set_ctrl("a", idle=False)
+    await env.wait_width("a", target, limit=8000)
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
+    await finish_width(env, ALLOWED_WIDTH | ALLOWED_IDLE | INT_WIDTH_FAIL | INT_ERRORS)
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")

@@ -436,6 +436,7 @@ module jj_power_mgr
       .rx_width           (width_clamp(peer_width, LANES)),
       .rx_width_next      (rx_width_next),
       .rx_switch_arm      (lane.rx_switch_arm),
+      .rx_switch_placed   (lane.rx_switch_placed),
       .rx_switch          (lane.rx_switch),
       .rx_switch_seq_valid(lane.rx_switch_seq_valid),
       .rx_switch_seq      (lane.rx_switch_seq),

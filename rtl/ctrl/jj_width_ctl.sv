@@ -45,6 +45,7 @@ module jj_width_ctl
     input  width_e             rx_width,
     output width_e             rx_width_next,
     output logic               rx_switch_arm,
+    input  logic               rx_switch_placed,
     input  logic               rx_switch,
     input  logic               rx_switch_seq_valid,
     input  seq_t               rx_switch_seq,
@@ -293,19 +294,24 @@ module jj_width_ctl
   // ==========================================================================
   // Returning lanes stay enabled while they align, for at most TRAIN_TIMEOUT
   // cycles. A repeated request for the armed width is granted again and keeps
-  // the arm, because the countdown may already run.
+  // the arm, because the countdown may already run. An arm that no countdown
+  // header has placed within TRAIN_TIMEOUT cycles of the last request or
+  // grant is dropped, because its transmitter has abandoned the change by
+  // then.
 
   rx_state_e                  rx_state;
   width_e                     rx_new;
-  logic      [TIMER_BITS-1:0] align_timer;
+  logic      [TIMER_BITS-1:0] rx_timer;
   logic                       align_done;
-  logic                       align_late;
+  logic                       rx_late;
+  logic                       arm_late;
   logic                       rx_drop;
   logic                       request_new;
 
   assign align_done  = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
-  assign align_late  = train_timeout != '0 && align_timer >= train_timeout;
-  assign rx_drop     = !rx_keep;
+  assign rx_late     = train_timeout != '0 && rx_timer >= train_timeout;
+  assign arm_late    = rx_state == RX_ARM && rx_late && !rx_switch_placed && !request_rx;
+  assign rx_drop     = !rx_keep || arm_late;
   assign request_new = request_rx && !(rx_state == RX_ARM && peer_arg == CTL_ARG_BITS'(rx_new));
 
   always_ff @(posedge clk) begin
@@ -313,11 +319,16 @@ module jj_width_ctl
       rx_state     <= RX_IDLE;
       rx_new       <= WIDTH_X2;
       rx_returning <= '0;
-      align_timer  <= '0;
+      rx_timer     <= '0;
       grant_want   <= 1'b0;
     end else begin
       if (grant_done) begin
         grant_want <= 1'b0;
+      end
+      if (request_rx || grant_done || rx_state == RX_IDLE) begin
+        rx_timer <= '0;
+      end else if (rx_timer != '1) begin
+        rx_timer <= rx_timer + 1'b1;
       end
       if (rx_switch || rx_drop) begin
         rx_state     <= RX_IDLE;
@@ -326,8 +337,7 @@ module jj_width_ctl
           grant_want <= 1'b0;
         end
       end else if (request_new) begin
-        rx_new      <= width_e'(peer_arg);
-        align_timer <= '0;
+        rx_new <= width_e'(peer_arg);
         if (peer_arg > CTL_ARG_BITS'(rx_width)) begin
           rx_state <= RX_ALIGN;
           rx_returning <= LANES'(width_mask(
@@ -346,11 +356,9 @@ module jj_width_ctl
         if (align_done) begin
           rx_state   <= RX_ARM;
           grant_want <= 1'b1;
-        end else if (align_late) begin
+        end else if (rx_late) begin
           rx_state     <= RX_IDLE;
           rx_returning <= '0;
-        end else if (align_timer != '1) begin
-          align_timer <= align_timer + 1'b1;
         end
       end
     end

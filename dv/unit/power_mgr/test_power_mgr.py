@@ -846,6 +846,19 @@ async def width_receive_changes(dut):
                           "returning lanes disabled")
     assert not bench.stamped and bench.state() == ACTIVE
 
+    # A granted widening whose countdown never comes is dropped TRAIN_TIMEOUT
+    # cycles after the grant, with its returning lanes
+    bench.extra_aligned = lane_mask(top)
+    bench.send(control_msg(CTL_WIDTH_REQ, top))
+    await bench.run_until(lambda: (CTL_WIDTH_GRANT, top) in bench.stamped, 400, "grant")
+    granted = bench.cycle
+    await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 0, 3500, "grant dropped")
+    assert bench.cycle - granted >= 3000, f"grant dropped {bench.cycle - granted} cycles after it was sent"
+    await bench.run(10)
+    assert int(dut.phy_rx_lane_en.value) == lane_mask(1) and int(dut.rx_width.value) == 1
+    assert bench.state() == ACTIVE and bench.counts["width_change"] == 3
+    bench.extra_aligned = 0
+
 
 @cocotb.test()
 async def width_leaving_lanes(dut):
