@@ -44,7 +44,8 @@ Replay and retry          dv/unit/replay            Window at every far DEPTH, A
                                                     collisions and sleep, reset in traffic
 Lane transmit             dv/unit/lane_tx           Striping at every width, scrambler, training    Written
                                                     words below the width, fall-through latency,
-                                                    late stamp
+                                                    late stamp, trained marks of lanes enabled and
+                                                    trained at random against the wire words
 Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Written
                                                     every width, returning lanes beside live ones,
                                                     faulty and lost lanes, the last flit before
@@ -63,7 +64,8 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     training timeout, far end with fresh state,
                                                     retrain request, triggers and timeout, reset,
                                                     a SW_WIDTH target swept across the idle
-                                                    decision
+                                                    decision, no WIDTH_REQ while a returning lane
+                                                    lacks its trained mark
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -175,6 +177,10 @@ width_returning_skew       Returning lanes with their own skew of up to 8 words,
                            offset and lock time (R3)
 width_lane_never_up        A returning lane that never locks, with WIDTH_FAIL, the old   Written
                            width kept and the far receiver dropping the lane again
+width_grants_lost          Every WIDTH_GRANT of a widening from x8 or a narrowing from   Written
+                           x16 fails its CRC. WIDTH_FAIL at the transmitter, no
+                           retrain, the far receiver drops its grant, an idle request
+                           is then accepted and the change is made after the wake
 width_lane_down_countdown  An active lane lost at countdown 20 at x16. The switch         Written
                            completes or is cut by the far end's retrain, with one
                            switch flit, both ends at x4 and the receive counters
@@ -203,8 +209,8 @@ width_idle_round           At LANES 4, both ends narrow under traffic and sleep 
                            their widths kept. A target written in SLEEP does not wake
                            the link. Each end wakes at its own width and widens after.
                            Two rounds.
-width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written,
-                           (long runs -6 to +6, all four roles) around the idle          expected failure
+width_idle_coincide        An AUTO_WIDTH target change swept from -3 to +3 cycles        Written
+                           (long runs -6 to +6, all four roles) around the idle
                            decision of the requester or the responder. Only one of
                            them goes ahead, and the outcome turns once along the sweep
 retrain                    CRC-failure bursts one under and one over CRC_THRESHOLD, a    Written
@@ -218,6 +224,11 @@ retrain                    CRC-failure bursts one under and one over CRC_THRESHO
                            training of at least 64 sequences within TRAIN_TIMEOUT
                            with phy_wake_req high, and both ends ACTIVE. Long runs
                            repeat eight of them with lane skew and bit offsets.
+training_sequences         Whole training sequences on the wire of both directions at    Written
+                           bring-up, in a RETRAIN under traffic and in a WAKE, with
+                           lane skew and bit offsets. At least 64 (8 in the wake)
+                           sequences whose every word carries ALIGNED = 1, and in the
+                           wake start after the far ALIGNED mark can have arrived
 status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
                            equals the go-backs seen on the wire, and DROPPED rises on
                            a lane drop in mid-flit and is 0 otherwise
