@@ -475,7 +475,7 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
+2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
@@ -649,9 +649,11 @@ The far PHY can report the leaving lanes down while their last words at the old 
 
 The transmitter enables the returning lanes and sends training sequences on them (section 5.5), while the active lanes carry flits. It then sends WIDTH_REQ with the new width. The far receiver enables the returning lanes when it receives WIDTH_REQ, aligns them against the active lanes, and answers WIDTH_GRANT once they are aligned. On the grant the transmitter runs the countdown. The returning lanes carry training sequences up to the switch flit and flit words from it on, each scrambler starting from its seed.
 
-The transmitter sends the first WIDTH_REQ once the returning lanes have sent one complete training sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
+The transmitter sends the first WIDTH_REQ once every returning lane has sent one complete training sequence since its enable, so the flit that carries the request starts on the wire after the last word of that sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
 
 If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
+
+A receiver that has granted a change drops it when no countdown header has placed the switch flit within TRAIN_TIMEOUT cycles of the later of the last WIDTH_REQ it received and the last WIDTH_GRANT it sent. It then disables any returning lanes and keeps its width, and the change is no longer in progress at the receiver (section 9.1). Each grant answers a request that the transmitter sent after its first, so a receiver whose every grant was lost drops the change only after the transmitter has abandoned it. A WIDTH_REQ that arrives after that is treated as a new request. TRAIN_TIMEOUT must therefore exceed the time from a WIDTH_GRANT to its first countdown header at the receiver, which is the round trip of the link plus up to 8 wire flits.
 
 8.4 Countdown and switch
 ------------------------
@@ -674,7 +676,7 @@ An end requests idle when IDLE_EN is 1, it is ACTIVE, and for IDLE_TIME consecut
 - Its receiver has nothing missing below H and no retry request pending.
 - Its TX stream offers nothing (tx_tvalid low) and the packer holds no slot.
 - tx_wake is low, and no CREDIT value has changed since it was last sent.
-- No width change is in progress, at its transmitter or its receiver.
+- No width change is in progress, at its transmitter or its receiver. At the receiver a change is in progress from the WIDTH_REQ that it accepts until the switch flit, or until it drops the change (section 8.3).
 
 The requester sends IDLE_REQ and, from that moment until the answer, sends no new data flit. It repeats IDLE_REQ every RETRY_TIMEOUT cycles while unanswered. IDLE_REQ and IDLE_ACK are carried only by null flits. To ensure this, an end stops new data flits when it decides to send either message and stamps it only after 16 consecutive wire flits without data, with its replay buffer empty, because data flits already on their way to the lanes are still sent. The request counts as outstanding from that decision.
 

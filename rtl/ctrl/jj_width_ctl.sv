@@ -26,7 +26,6 @@ module jj_width_ctl
     input logic tx_keep,
     input logic rx_keep,
     input logic train_fresh,
-    input logic sequence_end,
     input logic flit_sent,
 
     // Trusted peer header
@@ -40,11 +39,13 @@ module jj_width_ctl
     input  logic               tx_switch,
     input  seq_t               tx_switch_seq,
     output logic   [LANES-1:0] tx_returning,
+    input  logic   [LANES-1:0] tx_trained,
 
     // Receive side
     input  width_e             rx_width,
     output width_e             rx_width_next,
     output logic               rx_switch_arm,
+    input  logic               rx_switch_placed,
     input  logic               rx_switch,
     input  logic               rx_switch_seq_valid,
     input  seq_t               rx_switch_seq,
@@ -74,8 +75,6 @@ module jj_width_ctl
   localparam int unsigned LOAD_BITS = WINDOW_BITS + 1;
   localparam int unsigned PRODUCT_BITS = LOAD_BITS + 9;
   localparam int unsigned FLITS_PER_LANE = 60;
-  localparam int unsigned TRAIN_LEAD = 2;
-  localparam int unsigned LEAD_BITS = $clog2(TRAIN_LEAD + 1);
 
   typedef enum logic [1:0] {
     TX_IDLE  = 2'd0,
@@ -163,7 +162,6 @@ module jj_width_ctl
   // ==========================================================================
 
   tx_state_e                     tx_state;
-  logic      [    LEAD_BITS-1:0] lead;
   logic      [   RETRY_BITS-1:0] request_timer;
   logic      [   TIMER_BITS-1:0] grant_timer;
   logic                          requested;
@@ -222,7 +220,6 @@ module jj_width_ctl
       tx_width     <= WIDTH_X2;
       tx_new       <= WIDTH_X2;
       tx_returning <= '0;
-      lead         <= '0;
     end else begin
       if (train_fresh) begin
         tx_width <= width_clamp(sw_width, LANES);
@@ -238,7 +235,6 @@ module jj_width_ctl
           TX_IDLE: begin
             if (tx_starting) begin
               tx_new <= target;
-              lead   <= '0;
               if (target > tx_width) begin
                 tx_state     <= TX_TRAIN;
                 tx_returning <= LANES'(width_mask(target, LANES) & ~width_mask(tx_width, LANES));
@@ -247,11 +243,10 @@ module jj_width_ctl
               end
             end
           end
+          // Lane transmit marks a lane once its RESEED word is on the wire,
+          // so the first WIDTH_REQ follows a whole sequence on every lane
           TX_TRAIN: begin
-            if (sequence_end) begin
-              lead <= lead + 1'b1;
-            end
-            if (lead == LEAD_BITS'(TRAIN_LEAD)) begin
+            if ((tx_returning & ~tx_trained) == '0) begin
               tx_state <= TX_REQ;
             end
           end
@@ -299,19 +294,24 @@ module jj_width_ctl
   // ==========================================================================
   // Returning lanes stay enabled while they align, for at most TRAIN_TIMEOUT
   // cycles. A repeated request for the armed width is granted again and keeps
-  // the arm, because the countdown may already run.
+  // the arm, because the countdown may already run. An arm that no countdown
+  // header has placed within TRAIN_TIMEOUT cycles of the last request or
+  // grant is dropped, because its transmitter has abandoned the change by
+  // then.
 
   rx_state_e                  rx_state;
   width_e                     rx_new;
-  logic      [TIMER_BITS-1:0] align_timer;
+  logic      [TIMER_BITS-1:0] rx_timer;
   logic                       align_done;
-  logic                       align_late;
+  logic                       rx_late;
+  logic                       arm_late;
   logic                       rx_drop;
   logic                       request_new;
 
   assign align_done  = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
-  assign align_late  = train_timeout != '0 && align_timer >= train_timeout;
-  assign rx_drop     = !rx_keep;
+  assign rx_late     = train_timeout != '0 && rx_timer >= train_timeout;
+  assign arm_late    = rx_state == RX_ARM && rx_late && !rx_switch_placed && !request_rx;
+  assign rx_drop     = !rx_keep || arm_late;
   assign request_new = request_rx && !(rx_state == RX_ARM && peer_arg == CTL_ARG_BITS'(rx_new));
 
   always_ff @(posedge clk) begin
@@ -319,11 +319,16 @@ module jj_width_ctl
       rx_state     <= RX_IDLE;
       rx_new       <= WIDTH_X2;
       rx_returning <= '0;
-      align_timer  <= '0;
+      rx_timer     <= '0;
       grant_want   <= 1'b0;
     end else begin
       if (grant_done) begin
         grant_want <= 1'b0;
+      end
+      if (request_rx || grant_done || rx_state == RX_IDLE) begin
+        rx_timer <= '0;
+      end else if (rx_timer != '1) begin
+        rx_timer <= rx_timer + 1'b1;
       end
       if (rx_switch || rx_drop) begin
         rx_state     <= RX_IDLE;
@@ -332,8 +337,7 @@ module jj_width_ctl
           grant_want <= 1'b0;
         end
       end else if (request_new) begin
-        rx_new      <= width_e'(peer_arg);
-        align_timer <= '0;
+        rx_new <= width_e'(peer_arg);
         if (peer_arg > CTL_ARG_BITS'(rx_width)) begin
           rx_state <= RX_ALIGN;
           rx_returning <= LANES'(width_mask(
@@ -352,11 +356,9 @@ module jj_width_ctl
         if (align_done) begin
           rx_state   <= RX_ARM;
           grant_want <= 1'b1;
-        end else if (align_late) begin
+        end else if (rx_late) begin
           rx_state     <= RX_IDLE;
           rx_returning <= '0;
-        end else if (align_timer != '1) begin
-          align_timer <= align_timer + 1'b1;
         end
       end
     end
