@@ -95,14 +95,47 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoin
     [register_name [lindex $pins end]] [register_name [lindex $pins 0]]]
 }
 
+# ============================================================================
+# Macro pins
+# ============================================================================
+
+# The macro's hold time (50 ps) is longer than a flop's clock-to-output at
+# the fast corner, so with ideal clocks every path into a macro pin that has
+# no logic misses hold there. Layout repairs these paths with hold buffers
+# after the clock tree is built, so they are counted apart from the other
+# endpoints and listed as MACRO_HOLD lines.
+set macro_pins {}
+set other_ends [all_outputs]
+foreach pin [all_registers -data_pins] {
+  if {[get_property [get_cells -of_objects $pin] ref_name] eq $env(STA_MACRO)} {
+    lappend macro_pins $pin
+  } else {
+    lappend other_ends $pin
+  }
+}
+
 # Every failing endpoint, worst path only
-foreach {check delay} {setup max hold min} {
-  foreach path_end [find_timing_paths -path_delay $delay -group_path_count 1000000 \
+foreach {check delay ends} [list setup max {} hold min $other_ends macro_hold min $macro_pins] {
+  if {$check ne "setup" && ![llength $ends]} {
+    continue
+  }
+  set to {}
+  if {$check ne "setup"} {
+    set to [list -to $ends]
+  }
+  set label "VIOLATION $check"
+  if {$check eq "macro_hold"} {
+    set label MACRO_HOLD
+  }
+  foreach path_end [find_timing_paths -path_delay $delay {*}$to -group_path_count 1000000 \
                       -endpoint_path_count 1 -slack_max -1e-15] {
     set pins [path_pins $path_end]
-    puts [format "VIOLATION %s %.1f %s %s THROUGH %s" $check [expr {[$path_end slack] * 1e12}] \
-      [register_name [lindex $pins end]] [register_name [lindex $pins 0]] \
-      [join [path_nets [lreverse $pins]] " "]]
+    set end [register_name [lindex $pins 0]]
+    if {$check eq "macro_hold"} {
+      set end [get_full_name [lindex $pins 0]]
+    }
+    puts [format "%s %.1f %s %s THROUGH %s" $label [expr {[$path_end slack] * 1e12}] \
+      [register_name [lindex $pins end]] $end [join [path_nets [lreverse $pins]] " "]]
   }
 }
 
@@ -131,8 +164,29 @@ proc slack_text {delay corner} {
   return [format %.1f [expr {$slack * 1e12}]]
 }
 
+# Worst hold slack at one corner of some endpoints, or none
+proc hold_text {corner ends} {
+  if {![llength $ends]} {
+    return none
+  }
+  set path_ends [find_timing_paths -path_delay min -scene $corner -to $ends -group_path_count 1 \
+                   -endpoint_path_count 1]
+  if {![llength $path_ends] || abs([[lindex $path_ends 0] slack]) > 1.0} {
+    return none
+  }
+  return [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+}
+
+# Macro pins that miss hold at either corner
+set macro_misses 0
+if {[llength $macro_pins]} {
+  set macro_misses [llength [find_timing_paths -path_delay min -to $macro_pins \
+                               -group_path_count 1000000 -endpoint_path_count 1 -slack_max -1e-15]]
+}
+
 if {![llength $depths]} {
   set depths none
 }
-puts [format "RESULT %d %d %.1f %s %s %s %s %s" $cells $macros $area [slack_text max WC] \
-  [slack_text min WC] [slack_text max BC] [slack_text min BC] [lindex $depths 0]]
+puts [format "RESULT %d %d %.1f %s %s %s %s %s %s %s %d" $cells $macros $area [slack_text max WC] \
+  [hold_text WC $other_ends] [slack_text max BC] [hold_text BC $other_ends] [lindex $depths 0] \
+  [hold_text WC $macro_pins] [hold_text BC $macro_pins] $macro_misses]

@@ -101,31 +101,38 @@ fi
 
 # A run that did not finish, or that misses setup or hold, fails the target
 if [[ $mode == table ]]; then
-  format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-9s %-9s %-6s %-6s %s\n'
+  format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-9s %-9s %-6s %-10s %-10s %-6s %-6s %s\n'
   rule=(==================== ================ ======== ====== ========== ========= ========= ========= \
-    ========= ====== ====== ==========)
+    ========= ====== ========== ========== ====== ====== ==========)
   {
     printf "$format" "${rule[@]}"
     printf "$format" Unit Module Cells Macros 'Area um2' 'Setup ps' 'Hold ps' 'BC setup' 'BC hold' \
-      Depth 'Time s' Result
+      Depth 'Macro hold' 'BC macro' Misses 'Time s' Result
     printf "$format" "${rule[@]}"
     for run in $(awk '{ print $1 }' "$dir/units") jj_dll whole; do
+      fields=(name status module cells macros area setup hold fast_setup fast_hold levels macro_hold
+        fast_macro_hold misses seconds)
       if [[ -s $dir/$run/row ]]; then
-        read -r name status module cells macros area setup hold fast_setup fast_hold levels seconds \
-          <"$dir/$run/row"
+        read -r "${fields[@]}" <"$dir/$run/row"
       else
-        read -r name status module cells macros area setup hold fast_setup fast_hold levels seconds \
-          <<<"$run missing - - - - - - - - - -"
+        read -r "${fields[@]}" <<<"$run missing - - - - - - - - - - - - -"
       fi
+
+      # Hold at the macro pins is left to layout, and a miss there is
+      # marked macro-hold rather than met
       if [[ $status == done ]]; then
         status=met
-        for slack in "$setup" "$hold" "$fast_setup" "$fast_hold"; do
+        for slack in "$setup" "$hold" "$fast_setup" "$fast_hold" "$macro_hold" "$fast_macro_hold"; do
           [[ $slack == none || $slack =~ ^-?[0-9]+\.[0-9]$ ]] || status=failed
+        done
+        [[ $misses =~ ^[0-9]+$ ]] || status=failed
+        for slack in "$setup" "$hold" "$fast_setup" "$fast_hold"; do
           [[ $status == met && $slack == -* ]] && status=violated
         done
+        [[ $status == met && $misses != 0 ]] && status=macro-hold
       fi
       printf "$format" "$name" "$module" "$cells" "$macros" "$area" "$setup" "$hold" "$fast_setup" \
-        "$fast_hold" "$levels" "$seconds" "$status"
+        "$fast_hold" "$levels" "$macro_hold" "$fast_macro_hold" "$misses" "$seconds" "$status"
     done
     printf "$format" "${rule[@]}"
   } | tee "$dir/results.rst"
@@ -244,11 +251,12 @@ status=done
 ((rc != 0 && rc != 124)) && status=failed
 
 # One row: run, status, module, cells, macros, area, setup and hold at the
-# slow and at the fast corner, depth, time
-result=$(awk '/^RESULT/ && NF == 9 { print $2, $3, $4, $5, $6, $7, $8, $9 }' "$out/sta.log" \
+# slow and at the fast corner, depth, hold at the macro pins at the slow and
+# at the fast corner, macro pins that miss hold, time
+result=$(awk '/^RESULT/ && NF == 12 { $1 = ""; print substr($0, 2) }' "$out/sta.log" \
   2>/dev/null || true)
 [[ $status == done && -z $result ]] && status=failed
-[[ $status == done ]] || result="- - - - - - - -"
+[[ $status == done ]] || result="- - - - - - - - - - -"
 echo "$unit $status ${top%%\$*} $result $(($(date +%s) - start))" | tee "$out/row"
 exit
 }
