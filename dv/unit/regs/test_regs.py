@@ -503,7 +503,7 @@ async def apb_reset_alone(dut):
 # pytest items
 # ============================================================================
 
-BUILDS = [(16, 256, 4), (4, 64, 1), (8, 128, 2)]
+BUILDS = [(16, 256, 4), (4, 64, 1), (8, 128, 2), (4, 64, 4)]
 
 
 @pytest.mark.parametrize("lanes,depth,classes", BUILDS)
