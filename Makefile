@@ -120,6 +120,9 @@ pnr:
 pnr-%:
 	BUILD_DIR=$(BUILD_DIR) syn/pnr.sh $*.$(PNR_BUILD)
 
+pnr-floorplan-%:
+	BUILD_DIR=$(BUILD_DIR) syn/pnr.sh floorplan $*.$(PNR_BUILD)
+
 # Routed netlists of the laid-out units on their own testbenches, outside CI
 gls:
 	@units=$$(ls -d $(BUILD_DIR)/pnr/$(PNR_BUILD)/*/results/asap7/*/base/6_final.v 2>/dev/null | \

@@ -23,6 +23,7 @@ CASES = {
     "jj_credit_mgr": ("dv/unit/credit_mgr/test_credit_mgr.py", "test_credit_mgr[4]"),
     "jj_msg_sched": ("dv/unit/jj_msg_sched/test_jj_msg_sched.py", "test_jj_msg_sched[4]"),
     "jj_apb_cdc": ("dv/unit/regs/test_regs.py", "test_regs[4-64-1]"),
+    "jj_regs": ("dv/unit/regs/test_regs.py", "test_regs[4-64-4]"),
     "jj_reset_sync": ("dv/unit/common/test_jj_reset_sync.py", "test_jj_reset_sync[2]"),
     "jj_clock_gate": ("dv/unit/common/test_jj_clock_gate.py", "test_jj_clock_gate"),
     "jj_fec_dec": ("dv/unit/jj_fec_dec/test_jj_fec_dec.py", "test_jj_fec_dec"),
@@ -80,12 +81,28 @@ def rtl_header(unit):
     raise SystemExit(f"gls: no RTL module {unit}")
 
 
+def check_commit(unit, build):
+    """The netlist must come from the RTL that the testbench is run with."""
+    layout = (BUILD_DIR / "pnr" / build / unit / "commit").read_text().strip()
+    if layout.endswith("-modified"):
+        raise SystemExit(f"gls: {unit} was laid out from modified sources ({layout})")
+    git = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True, text=True)
+    if git.returncode == 0:
+        same = subprocess.run(["git", "diff", "--quiet", layout, "HEAD", "--", "rtl"], cwd=ROOT).returncode == 0
+    else:
+        same = (ROOT / ".commit").read_text().strip() == layout
+    if not same:
+        raise SystemExit(f"gls: {unit} was laid out at {layout}, whose RTL differs from these sources, "
+                         "so run it in a copy of the sources at that commit")
+
+
 def prepare(unit, build):
     """Flattened netlist, macro model and RTL-port wrapper of one unit."""
     base = BUILD_DIR / "pnr" / build / unit / "results" / "asap7" / unit / "base"
     netlist = base / "6_final.v"
     if not netlist.is_file():
         raise SystemExit(f"gls: {unit} has no routed netlist at {build}")
+    check_commit(unit, build)
     gate = BUILD_DIR / "gls" / build / unit
     gate.mkdir(parents=True, exist_ok=True)
     for old in gate.glob("*.v"):
@@ -121,9 +138,21 @@ write_verilog -noattr {gate / "netlist.v"}
     return gate
 
 
+def whole_unit(part):
+    """Unit that a layout part belongs to, or None for a whole unit."""
+    for line in (ROOT / "syn" / "pnr" / "parts").read_text().splitlines():
+        words = line.split("#")[0].split()
+        if words and words[0] == part:
+            return words[1]
+    return None
+
+
 def main():
     unit = sys.argv[1]
     build = sys.argv[2] if len(sys.argv) > 2 else "4-64-4"
+    whole = whole_unit(unit)
+    if whole:
+        raise SystemExit(f"gls: {unit} is a layout part of {whole}, whose testbench needs the whole unit")
     if unit not in CASES:
         raise SystemExit(f"gls: no testbench case for {unit}")
     test, case = CASES[unit]

@@ -2,7 +2,8 @@
 # ============================================================================
 # pnr.sh : ASAP7 layout of jj_dll units and their results
 # ============================================================================
-# Usage: syn/pnr.sh UNIT.LANES-DEPTH-CLASSES, syn/pnr.sh row UNIT.LANES-DEPTH-CLASSES,
+# Usage: syn/pnr.sh UNIT.LANES-DEPTH-CLASSES,
+#        syn/pnr.sh row|floorplan UNIT.LANES-DEPTH-CLASSES,
 #        or syn/pnr.sh units|table LANES-DEPTH-CLASSES
 set -euo pipefail
 export TMPDIR=/tmp
@@ -14,8 +15,8 @@ if [[ $1 == *.* ]]; then
   mode=run
   unit=${1%%.*}
   build=${1#*.}
-elif [[ $1 == row ]]; then
-  mode=row
+elif [[ $1 == row || $1 == floorplan ]]; then
+  mode=$1
   unit=${2%%.*}
   build=${2#*.}
 else
@@ -29,13 +30,33 @@ dir=${BUILD_DIR:-build}/pnr/$build
 # Units
 # ============================================================================
 
-# Every module that is a child of jj_dll, largest first, each once
+# Every module that is a child of jj_dll, largest first, each once. A unit
+# that is laid out in parts (syn/pnr/parts) is listed as its parts.
+units=${BUILD_DIR:-build}/syn/$build/units
+design=${BUILD_DIR:-build}/syn/$build/design.il
 if [[ $mode == units ]]; then
-  units=${BUILD_DIR:-build}/syn/$build/units
   [[ -s $units ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
-  awk '{ sub(/\$.*/, "", $2) } !seen[$2]++ { print $2 }' "$units"
+  awk '{ sub(/\$.*/, "", $2) } !seen[$2]++ { print $2 }' "$units" |
+    awk 'NR == FNR { part[$2] = part[$2] " " $1; next }
+      $1 in part { print substr(part[$1], 2); next } { print }' <(syn/pnr/part.py list) - |
+    tr ' ' '\n'
   exit
 fi
+
+# ============================================================================
+# Part netlist
+# ============================================================================
+
+# A part is cut from the block as jj_dll elaborates it, so it carries the
+# parameters of the build
+part_netlist() {
+  local out=$1
+  if syn/pnr/part.py list | awk -v unit="$unit" '$1 == unit { found = 1 } END { exit !found }'; then
+    [[ -s $design ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
+    syn/pnr/part.py "$units" "$design" "$unit" "$out/part" >&2
+    echo "PART_NETLIST=$root/$out/part/part.v"
+  fi
+}
 
 # ============================================================================
 # Flow run
@@ -47,8 +68,9 @@ if [[ $mode == run ]]; then
   mkdir -p "$out"
   start=$(date +%s)
   rc=0
-  (cd "$out" && timeout "${PNR_LIMIT:-12h}" make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit" BUILD="$build" \
+  part=$(part_netlist "$out") || rc=$?
+  ((rc)) || (cd "$out" && timeout "${PNR_LIMIT:-12h}" make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit" BUILD="$build" $part \
     NUM_CORES="${PNR_CORES:-2}" >flow.log 2>&1) || rc=$?
   echo "$rc $(($(date +%s) - start))" >"$out/exit"
 
@@ -61,6 +83,31 @@ if [[ $mode == run ]]; then
   fi
   echo "$commit" >"$out/commit"
   mode=row
+fi
+
+# ============================================================================
+# Floorplan check
+# ============================================================================
+
+# Synthesis and floorplan of the flow, then its pin placement on the
+# floorplan. Prints pins, die width and height in um, and fails where the
+# flow fails or the pins do not fit.
+if [[ $mode == floorplan ]]; then
+  out=$dir/floorplan/$unit
+  rm -rf "$out"
+  mkdir -p "$out"
+  part=$(part_netlist "$out")
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$unit"
+    BUILD="$build" $part NUM_CORES="${PNR_CORES:-2}")
+  (cd "$out" && "${flow[@]}" floorplan >flow.log 2>&1 &&
+    "${flow[@]}" RUN_SCRIPT="$root/syn/pnr/pins.tcl" run >pins.log 2>&1) || true
+  pins=$out/results/asap7/$unit/base/pins
+  if [[ ! -s $pins ]]; then
+    echo "pnr: $unit: no floorplan with its pins placed, see flow.log and pins.log in $out" >&2
+    exit 1
+  fi
+  echo "$unit $(cat "$pins")"
+  exit
 fi
 
 # ============================================================================
@@ -117,20 +164,25 @@ fi
 # Every unit of the build, laid out or not, and a failure on any unit that
 # did not pass
 if [[ $mode == table ]]; then
-  format='%-16s %-8s %-8s %-7s %-6s %-9s %-6s %-8s %-8s %-8s %-8s %-5s %-8s %-8s %s\n'
-  rule=(================ ======== ======== ======= ====== ========= ====== ======== ======== ======== \
+  format='%-20s %-8s %-8s %-7s %-6s %-9s %-6s %-8s %-8s %-8s %-8s %-5s %-8s %-8s %s\n'
+  rule=(==================== ======== ======== ======= ====== ========= ====== ======== ======== ======== \
     ======== ===== ======== ======== ======)
   {
     printf "$format" "${rule[@]}"
     printf "$format" Unit Result Commit Cells Macros 'Area um2' 'Util %' 'WC setup' 'WC hold' \
       'BC setup' 'BC hold' DRC 'WC mW' 'BC mW' 'Time s'
     printf "$format" "${rule[@]}"
+    # An empty field is written \- so that the table stays valid text
     for unit in $(BUILD_DIR=${BUILD_DIR:-build} "$0" units "$build"); do
       if [[ -s $dir/$unit/row ]]; then
-        printf "$format" $(cat "$dir/$unit/row")
+        read -ra fields <"$dir/$unit/row"
       else
-        printf "$format" "$unit" 'not run' - - - - - - - - - - - - -
+        fields=("$unit" 'not run' - - - - - - - - - - - - -)
       fi
+      for index in "${!fields[@]}"; do
+        [[ ${fields[index]} == - ]] && fields[index]='\-'
+      done
+      printf "$format" "${fields[@]}"
     done
     printf "$format" "${rule[@]}"
   } | tee "$dir/results.rst"

@@ -17,11 +17,17 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# The RAM wrapper is swapped for its macro mapping, as in synthesis
+# A unit is read from the RTL, with the RAM wrapper swapped for its macro
+# mapping as in synthesis. A part of a unit is read from the netlist that
+# syn/pnr/part.py cut from the elaborated block (PART_NETLIST).
+ifeq ($(PART_NETLIST),)
 export VERILOG_FILES := $(addprefix $(JJ_ROOT)/,$(patsubst rtl/common/jj_sram_sp.sv,syn/jj_sram_sp_macro.sv,\
                           $(shell cat $(JJ_ROOT)/rtl/jj_dll.f)))
 export VERILOG_TOP_PARAMS = LANES $(word 1,$(JJ_SIZE)) DEPTH $(word 2,$(JJ_SIZE)) \
                             CLASSES $(word 3,$(JJ_SIZE))
+else
+export VERILOG_FILES := $(PART_NETLIST)
+endif
 export SDC_FILE           = $(JJ_ROOT)/syn/constraints.sdc
 
 # ============================================================================
@@ -31,8 +37,10 @@ export SDC_FILE           = $(JJ_ROOT)/syn/constraints.sdc
 # A unit's interface ports become flat ports named like the synthesis
 # netlist (lane.tx_switch_arm). The interfaces take their default
 # parameters there, which match the build only while CLASSES is 4.
+ifeq ($(PART_NETLIST),)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+endif
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
@@ -61,7 +69,12 @@ export MACRO_PLACE_HALO = 2 2
 # The reset synchronizer and the clock gate are a few cells, and a core
 # sized from their area is narrower than one pitch of the M5 and M6 straps.
 # The FEC decoder has more pins (4,110) than the edge of a core at 45%
-# utilization can place, so its core is sized at 40%.
+# utilization can place, so its core is sized at 40%. Any other unit or
+# part whose pins need a longer edge has its utilization lowered by
+# syn/pnr/floorplan.tcl.
+export PRE_FLOORPLAN_TCL = $(JJ_ROOT)/syn/pnr/floorplan.tcl
+export JJ_PIN_LAYERS     = $(IO_PLACER_H) $(IO_PLACER_V)
+
 ifneq ($(filter jj_reset_sync jj_clock_gate,$(UNIT)),)
 export DIE_AREA          = 0 0 16 16
 export CORE_AREA         = 2 2 14 14

@@ -1,0 +1,34 @@
+# ============================================================================
+# floorplan.tcl : Core utilization lowered to fit the pins
+# ============================================================================
+
+# A wide datapath part has more pins than the edge of a core sized from its
+# cell area can hold. The pin placer keeps pins two tracks apart on the four
+# edges, so the die side must be at least pins x 2 pitches / 4, with a tenth
+# spare for the corners. Where that die is larger, the utilization is
+# lowered to give it.
+if {[env_var_exists_and_non_empty CORE_UTILIZATION]} {
+  set block [ord::get_db_block]
+  set micron [$block getDbUnitsPerMicron]
+
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+  }
+
+  set pitch 0.0
+  foreach name $::env(JJ_PIN_LAYERS) {
+    set layer [[ord::get_db_tech] findLayer $name]
+    set pitch [expr {max($pitch, double([$layer getPitch]) / $micron)}]
+  }
+
+  set pins [llength [$block getBTerms]]
+  set side [expr {1.1 * $pins * 2 * $pitch / 4}]
+  set core [expr {$side - 2 * $::env(CORE_MARGIN)}]
+  set utilization [expr {floor(1000.0 * $area / ($core * $core)) / 10}]
+  if {$utilization < $::env(CORE_UTILIZATION)} {
+    puts "Core utilization lowered from $::env(CORE_UTILIZATION)% to $utilization% for $pins pins"
+    set ::env(CORE_UTILIZATION) $utilization
+  }
+}

@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+# ============================================================================
+# part.py : Netlist of one layout part of a jj_dll unit
+# ============================================================================
+"""Usage: syn/pnr/part.py UNITS DESIGN PART OUT, or syn/pnr/part.py list"""
+
+import json
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+PARTS = Path(__file__).resolve().parent / "parts"
+
+
+def read_parts():
+    """Part name to unit module and kept instances."""
+    parts = {}
+    for line in PARTS.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if words:
+            parts[words[0]] = (words[1], words[2:])
+    return parts
+
+
+def yosys(script, log):
+    subprocess.run(["yosys", "-q", "-l", str(log), "-p", script], check=True,
+                   env={**os.environ, "TMPDIR": "/tmp"}, stdout=subprocess.DEVNULL)
+
+
+def feedthrough_ports(module):
+    """Ports that carry no logic of the part once the other parts are cut.
+
+    An output driven straight from an input or a constant is a wire between
+    two other parts, and an input that then drives nothing is dropped.
+    """
+    ports = module["ports"]
+    inputs = {bit for port in ports.values() if port["direction"] == "input" for bit in port["bits"]}
+    driven = set(inputs)
+    loads = set()
+    for cell in module["cells"].values():
+        for name, bits in cell["connections"].items():
+            if cell["port_directions"][name] == "output":
+                driven.update(bits)
+            else:
+                loads.update(bits)
+    dropped = []
+    kept_outputs = set()
+    for name, port in ports.items():
+        if port["direction"] != "output":
+            continue
+        bits = [bit for bit in port["bits"] if isinstance(bit, int)]
+        if all(bit in inputs for bit in bits):
+            dropped.append(name)
+            continue
+        undriven = [bit for bit in bits if bit not in driven]
+        if undriven:
+            raise SystemExit(f"part: output {name} has {len(undriven)} undriven bits")
+        kept_outputs.update(bits)
+    for name, port in ports.items():
+        if port["direction"] == "input" and name != "clk":
+            if not any(bit in loads or bit in kept_outputs for bit in port["bits"]):
+                dropped.append(name)
+    return dropped
+
+
+def main():
+    parts = read_parts()
+    if sys.argv[1] == "list":
+        for part, (unit, _) in parts.items():
+            print(part, unit)
+        return
+    units_file, design, part, out = sys.argv[1:5]
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    unit, kept = parts[part]
+    log = out / "part.log"
+    log.unlink(missing_ok=True)
+
+    # The unit as jj_dll elaborates it, with the parameters of the build,
+    # and its own logic moved into an instance of its own
+    tops = [line.split()[1] for line in Path(units_file).read_text().splitlines()
+            if line.split()[1].split("$")[0] == unit]
+    if len(tops) != 1:
+        raise SystemExit(f"part: {unit} is not exactly one instance of jj_dll")
+    top = tops[0]
+    yosys(f"read_rtlil {design}; hierarchy -top {top}; submod -name {unit}_own {top}/t:$*; "
+          f"cd {top}; rename {unit}_own own; cd; write_rtlil {out / 'unit.il'}; "
+          f"write_json {out / 'unit.json'}", log)
+    cells = json.loads((out / "unit.json").read_text())["modules"][top]["cells"]
+    missing = [name for name in kept if name not in cells]
+    if missing:
+        raise SystemExit(f"part: {unit} has no instance {' '.join(missing)}")
+
+    # A part of one submodule is that module. Otherwise every instance that
+    # the part does not keep is cut out, and its pins become ports.
+    if len(kept) == 1 and kept[0] != "own":
+        child = cells[kept[0]]["type"]
+        script = f"hierarchy -top {child}; rename {child} {part}"
+    else:
+        cut = " ".join(f"{top}/{name}" for name in cells if name not in kept)
+        script = f"expose -evert {cut}; hierarchy -top {top}; opt_clean; rename {top} {part}"
+    yosys(f"read_rtlil {out / 'unit.il'}; {script}; write_rtlil {out / 'part.il'}; "
+          f"write_json {out / 'part.json'}", log)
+
+    # Pass-through ports dropped, then the netlist that the flow reads
+    ports = json.loads((out / "part.json").read_text())["modules"][part]
+    dropped = feedthrough_ports(ports)
+    deletes = "".join(f"delete -port {part}/w:{name}; " for name in dropped)
+    yosys(f"read_rtlil {out / 'part.il'}; hierarchy -top {part}; {deletes}opt_clean; "
+          f"write_verilog -noattr {out / 'part.v'}", log)
+    pins = sum(len(port["bits"]) for name, port in ports["ports"].items() if name not in dropped)
+    (out / "pins").write_text(f"{pins}\n")
+    print(f"part: {part} of {unit}, {pins} pins, {len(dropped)} pass-through ports dropped")
+
+
+if __name__ == "__main__":
+    main()
