@@ -54,7 +54,7 @@ part_netlist() {
   if syn/pnr/part.py list | awk -v unit="$unit" '$1 == unit { found = 1 } END { exit !found }'; then
     [[ -s $design ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
     syn/pnr/part.py "$units" "$design" "$unit" "$out/part" >&2
-    echo "PART_NETLIST=$root/$out/part/part.v"
+    echo "PART_NETLIST=$(realpath "$out/part/part.v")"
   fi
 }
 
@@ -90,8 +90,9 @@ fi
 # ============================================================================
 
 # Synthesis and floorplan of the flow, then its pin placement on the
-# floorplan. Prints pins, die width and height in um, and fails where the
-# flow fails or the pins do not fit.
+# floorplan. Prints the cells after synthesis, the bits of the largest
+# memory that is not a macro, pins, die width and height in um and core
+# utilization in %, and fails where the flow fails or the pins do not fit.
 if [[ $mode == floorplan ]]; then
   out=$dir/floorplan/$unit
   rm -rf "$out"
@@ -106,7 +107,19 @@ if [[ $mode == floorplan ]]; then
     echo "pnr: $unit: no floorplan with its pins placed, see flow.log and pins.log in $out" >&2
     exit 1
   fi
-  echo "$unit $(cat "$pins")"
+  python3 - "$out" "$unit" <<'PYTHON'
+import json, re, sys
+from pathlib import Path
+out, unit = Path(sys.argv[1]), sys.argv[2]
+number = lambda value: value if isinstance(value, int) else int(value, 2)
+memories = json.loads((out / f"results/asap7/{unit}/base/mem.json").read_text())["modules"]
+bits = [number(cell["parameters"]["WIDTH"]) * number(cell["parameters"]["SIZE"])
+        for module in memories.values() for cell in module["cells"].values() if cell["type"] == "$mem_v2"]
+stat = (out / f"reports/asap7/{unit}/base/synth_stat.txt").read_text()
+cells = re.findall(r"^\s+(\d+) +\S+ +cells$", stat, re.M)[-1]
+pins = (out / f"results/asap7/{unit}/base/pins").read_text().split()
+print(unit, cells, max(bits, default=0), *pins)
+PYTHON
   exit
 fi
 

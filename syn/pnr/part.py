@@ -6,6 +6,7 @@
 
 import json
 import os
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -102,6 +103,24 @@ def main():
         script = f"expose -evert {cut}; hierarchy -top {top}; opt_clean; rename {top} {part}"
     yosys(f"read_rtlil {out / 'unit.il'}; {script}; write_rtlil {out / 'part.il'}; "
           f"write_json {out / 'part.json'}", log)
+
+    # The flow reads the part from Verilog, where a memory written by bit
+    # slices becomes a list of registers that its memory limit does not
+    # see. The limit is therefore applied here, to the memories of the
+    # elaboration.
+    limit = int(os.environ.get("SYNTH_MEMORY_MAX_BITS", "4096"))
+    memories = re.findall(r"^module (\S+)$|^  memory width (\d+) size (\d+) (\S+)$",
+                          (out / "part.il").read_text(), re.M)
+    module = None
+    over = []
+    for name, width, size, memory in memories:
+        if name:
+            module = name
+        elif int(width) * int(size) > limit:
+            over.append(f"{module} {memory} {width} x {size} = {int(width) * int(size)} bits")
+    if over:
+        raise SystemExit(f"part: {part} has memories above the flow's limit of {limit} bits that are not "
+                         "macros:\n  " + "\n  ".join(over))
 
     # Pass-through ports dropped, then the netlist that the flow reads
     ports = json.loads((out / "part.json").read_text())["modules"][part]
