@@ -115,6 +115,10 @@ number = lambda value: value if isinstance(value, int) else int(value, 2)
 memories = json.loads((out / f"results/asap7/{unit}/base/mem.json").read_text())["modules"]
 bits = [number(cell["parameters"]["WIDTH"]) * number(cell["parameters"]["SIZE"])
         for module in memories.values() for cell in module["cells"].values() if cell["type"] == "$mem_v2"]
+
+# A part's memories are those of the elaboration (syn/pnr/part.py)
+if (out / "part/memories").is_file():
+    bits = [int(line.split()[-1]) for line in (out / "part/memories").read_text().splitlines()]
 stat = (out / f"reports/asap7/{unit}/base/synth_stat.txt").read_text()
 cells = re.findall(r"^\s+(\d+) +\S+ +cells$", stat, re.M)[-1]
 pins = (out / f"results/asap7/{unit}/base/pins").read_text().split()

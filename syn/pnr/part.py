@@ -112,12 +112,16 @@ def main():
     memories = re.findall(r"^module (\S+)$|^  memory width (\d+) size (\d+) (\S+)$",
                           (out / "part.il").read_text(), re.M)
     module = None
+    found = []
     over = []
     for name, width, size, memory in memories:
         if name:
             module = name
-        elif int(width) * int(size) > limit:
+            continue
+        found.append(f"{module} {memory} {int(width) * int(size)}\n")
+        if int(width) * int(size) > limit:
             over.append(f"{module} {memory} {width} x {size} = {int(width) * int(size)} bits")
+    (out / "memories").write_text("".join(found))
     if over:
         raise SystemExit(f"part: {part} has memories above the flow's limit of {limit} bits that are not "
                          "macros:\n  " + "\n  ".join(over))
