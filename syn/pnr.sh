@@ -53,7 +53,7 @@ part_netlist() {
   local out=$1
   if syn/pnr/part.py list | awk -v unit="$unit" '$1 == unit { found = 1 } END { exit !found }'; then
     [[ -s $design ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
-    syn/pnr/part.py "$units" "$design" "$unit" "$out/part" >&2
+    syn/pnr/part.py "$units" "$design" "$unit" "$out/part" >&2 || return 1
     echo "PART_NETLIST=$(realpath "$out/part/part.v")"
   fi
 }
