@@ -32,9 +32,8 @@ dir=${BUILD_DIR:-build}/pnr/$build
 
 # Every module that is a child of jj_dll, largest first, each once. A unit
 # that is laid out in parts (syn/pnr/parts) is listed as its parts.
-units=${BUILD_DIR:-build}/syn/$build/units
-design=${BUILD_DIR:-build}/syn/$build/design.il
 if [[ $mode == units ]]; then
+  units=${BUILD_DIR:-build}/syn/$build/units
   [[ -s $units ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
   awk '{ sub(/\$.*/, "", $2) } !seen[$2]++ { print $2 }' "$units" |
     awk 'NR == FNR { part[$2] = part[$2] " " $1; next }
@@ -48,12 +47,15 @@ fi
 # ============================================================================
 
 # A part is cut from the block as jj_dll elaborates it, so it carries the
-# parameters of the build
+# parameters of the build. The block is elaborated again for every run, so
+# that a part is never cut from an older RTL.
 part_netlist() {
   local out=$1
   if syn/pnr/part.py list | awk -v unit="$unit" '$1 == unit { found = 1 } END { exit !found }'; then
-    [[ -s $design ]] || BUILD_DIR=${BUILD_DIR:-build} syn/synth.sh elab "$build"
-    syn/pnr/part.py "$units" "$design" "$unit" "$out/part" >&2 || return 1
+    local elab=$out/part/syn/$build
+    BUILD_DIR=$out/part syn/synth.sh elab "$build" >&2 || return 1
+    rm -rf "$out/part/syn/lib"
+    syn/pnr/part.py "$elab/units" "$elab/design.il" "$unit" "$out/part" >&2 || return 1
     echo "PART_NETLIST=$(realpath "$out/part/part.v")"
   fi
 }
