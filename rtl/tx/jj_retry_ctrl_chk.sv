@@ -15,12 +15,16 @@ module jj_retry_ctrl_chk
     input logic rst,
     input logic link_down,
 
-    input logic peer_valid_q,
-    input seq_t peer_next_q,
-    input seq_t next_seq,
-    input seq_t oldest_seq,
-    input seq_t in_flight,
-    input seq_t window_size,
+    input logic                         peer_valid_q,
+    input seq_t                         peer_next_q,
+    input logic                         peer_retry_q,
+    input logic                         peer_go_back_q,
+    input logic [RETRY_OFFSET_BITS-1:0] peer_offset_q,
+    input logic                         retrain,
+    input seq_t                         next_seq,
+    input seq_t                         oldest_seq,
+    input seq_t                         in_flight,
+    input seq_t                         window_size,
 
     input logic new_ok,
     input logic new_take,
@@ -30,6 +34,7 @@ module jj_retry_ctrl_chk
 
     input logic                 read_issue,
     input seq_t                 read_seq,
+    input logic                 head_live,
     input logic                 write_issue,
     input logic [BANK_BITS-1:0] read_bank,
     input logic [BANK_BITS-1:0] write_bank,
@@ -188,8 +193,96 @@ module jj_retry_ctrl_chk
   assert property (disable iff (!reset_seen || rst) queue_unique);
 
   // ==========================================================================
-  // Known outputs
+  // Go-back order
   // ==========================================================================
+  // A go-back or retrain walks from the U after the ACK of its header up to
+  // the N of that cycle. Each walk read must be the next entry, or U once an
+  // ACK has freed the entries in between, so no entry is read twice in one
+  // walk and none is passed over.
+
+  logic go_back_seen;
+  logic read_walked;
+  logic read_queued;
+  logic walk_on;
+  seq_t walk_base;
+  seq_t walk_next;
+  seq_t walk_stop;
+  seq_t walk_expect;
+  logic walk_pending;
+
+  assign go_back_seen = (peer_valid_q && peer_retry_q && peer_go_back_q) || retrain;
+  assign read_walked = read_issue && !head_live;
+  assign read_queued = read_issue && head_live;
+  assign walk_expect = (seq_diff(
+      oldest_seq, walk_base
+  ) > seq_diff(
+      walk_next, walk_base
+  )) ? oldest_seq : walk_next;
+  assign walk_pending = walk_on && seq_diff(
+      walk_expect, walk_base
+  ) < seq_diff(
+      walk_stop, walk_base
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst || link_down) begin
+      walk_on   <= 1'b0;
+      walk_base <= '0;
+      walk_next <= '0;
+      walk_stop <= '0;
+    end else if (go_back_seen) begin
+      walk_on   <= 1'b1;
+      walk_base <= oldest_after;
+      walk_next <= oldest_after;
+      walk_stop <= next_seq;
+    end else begin
+      walk_on <= walk_pending;
+      if (read_walked) begin
+        walk_next <= read_seq + seq_t'(1);
+      end
+    end
+  end
+
+  walk_in_order :
+  assert property (disable iff (!reset_seen || rst) read_walked |-> walk_pending && read_seq == walk_expect);
+
+  walk_continues :
+  assert property (disable iff (!reset_seen || rst)
+      walk_pending && !link_down && (!rep_valid || rep_take) |-> read_issue);
+
+  // ==========================================================================
+  // Selective requests
+  // ==========================================================================
+  // A request inside the window after its ACK marks its entry until a
+  // selective read of it, a go-back or a retrain. A request that arrives in
+  // the cycle of the read marks the entry again.
+
+  logic [SEQ_SPACE-1:0] requested;
+  seq_t                 request_seq;
+  logic                 request_in_window;
+
+  assign request_seq = peer_next_q + seq_t'(peer_offset_q);
+  assign request_in_window = peer_valid_q && peer_retry_q && !peer_go_back_q && seq_diff(
+      request_seq, oldest_after
+  ) < seq_diff(
+      next_seq, oldest_after
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst || link_down || go_back_seen) begin
+      requested <= '0;
+    end else begin
+      if (read_queued) begin
+        requested[read_seq] <= 1'b0;
+      end
+      if (request_in_window) begin
+        requested[request_seq] <= 1'b1;
+      end
+    end
+  end
+
+  selective_requested :
+  assert property (disable iff (!reset_seen || rst) read_queued |-> requested[read_seq]);
 
   // ==========================================================================
   // Go-back coverage
@@ -244,6 +337,10 @@ module jj_retry_ctrl_chk
   go_back_reaches_owed :
   assert property (disable iff (!reset_seen || rst) owed_ahead);
 
+  // ==========================================================================
+  // Known outputs
+  // ==========================================================================
+
   outputs_known :
   assert property (disable iff (!reset_seen || rst) !$isunknown(
       {new_ok, rep_valid, bank_en, bank_sleep}
@@ -258,35 +355,40 @@ bind jj_retry_ctrl jj_retry_ctrl_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .QUEUE_BITS (QUEUE_BITS)
 ) u_jj_retry_ctrl_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .link_down   (link_down),
-    .peer_valid_q(peer_valid_q),
-    .peer_next_q (peer_next_q),
-    .next_seq    (next_seq),
-    .oldest_seq  (oldest_seq),
-    .in_flight   (in_flight),
-    .window_size (window_size),
-    .new_ok      (new_ok),
-    .new_take    (new_take),
-    .rep_valid   (rep_valid),
-    .rep_seq     (rep_seq),
-    .rep_take    (rep_take),
-    .read_issue  (read_issue),
-    .read_seq    (read_seq),
-    .write_issue (write_issue),
-    .read_bank   (read_bank),
-    .write_bank  (write_bank),
-    .bank_en     (bank_en),
-    .bank_sleep  (bank_sleep),
-    .bank_ready  (bank_ready),
-    .sleep_all   (sleep_all),
-    .walk_active (walk_active),
-    .walk_seq    (walk_seq),
-    .walk_end    (walk_end),
-    .queue_seq   (queue_seq),
-    .queue_head  (queue_head),
-    .queue_count (queue_count),
-    .restart     (restart),
-    .oldest_after(oldest_after)
+    .clk           (clk),
+    .rst           (rst),
+    .link_down     (link_down),
+    .peer_valid_q  (peer_valid_q),
+    .peer_next_q   (peer_next_q),
+    .peer_retry_q  (peer_retry_q),
+    .peer_go_back_q(peer_go_back_q),
+    .peer_offset_q (peer_offset_q),
+    .retrain       (retrain),
+    .next_seq      (next_seq),
+    .oldest_seq    (oldest_seq),
+    .in_flight     (in_flight),
+    .window_size   (window_size),
+    .new_ok        (new_ok),
+    .new_take      (new_take),
+    .rep_valid     (rep_valid),
+    .rep_seq       (rep_seq),
+    .rep_take      (rep_take),
+    .read_issue    (read_issue),
+    .read_seq      (read_seq),
+    .head_live     (head_live),
+    .write_issue   (write_issue),
+    .read_bank     (read_bank),
+    .write_bank    (write_bank),
+    .bank_en       (bank_en),
+    .bank_sleep    (bank_sleep),
+    .bank_ready    (bank_ready),
+    .sleep_all     (sleep_all),
+    .walk_active   (walk_active),
+    .walk_seq      (walk_seq),
+    .walk_end      (walk_end),
+    .queue_seq     (queue_seq),
+    .queue_head    (queue_head),
+    .queue_count   (queue_count),
+    .restart       (restart),
+    .oldest_after  (oldest_after)
 );
