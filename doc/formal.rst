@@ -56,6 +56,10 @@ fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        T
                 syndrome pair
 credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     43 s
 retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     13 s
+replay_buf      jj_replay_buf with          smtbmc bitwuzla  k-induction, 4    PASS     27 s
+                jj_retry_ctrl, DEPTH 64
+replay_reach    jj_replay_buf with          smtbmc yices     cover, 16 steps   PASS     7 s
+                jj_retry_ctrl, DEPTH 64
 reorder_buf     jj_reorder_buf, DEPTH 64    abc pdr          PDR               UNDEC    see text
 reorder_bmc     jj_reorder_buf, DEPTH 64    abc bmc3         bounded, 20       PASS     182 s
                                                              steps
@@ -78,6 +82,10 @@ credit_mgr      jj_credit_mgr_chk   avail_is_limit_less_consumed, consumed_withi
                                     returned_follows_release
 retry_ctrl      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
                                     go_back_reaches_owed
+replay_buf      jj_replay_buf_chk   new_takes_next, no_overwrite_live,
+                                    replay_payload_matches, rep_payload_held
+replay_buf      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
+                                    walk_in_order, walk_continues, selective_requested
 reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
                                     ack_follows_releases, release_progress
 apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
@@ -252,6 +260,90 @@ The properties are the following:
 - A read returns the data of its core access.
 - A core access carries the address, data and direction of the transfer.
 
+3.8 Replay buffer
+-----------------
+
+The harness runs the replay buffer with its retry controller at DEPTH 64,
+which gives one bank of 64 rows, with free peer headers, link-down, retrain,
+hold, takes and datapath sleep. Bit 0 of each new payload marks a watched
+sequence number, chosen freely in the first cycle and held, and every other
+payload bit is zero. The buffer never inspects its payload, so one mark at a
+symbolic sequence number stands for any payload. The RAM wrapper is replaced
+by a model that keeps only the row of the last marked write and whether that
+row still holds it (``dv/formal/jj_sram_sp_mark.sv``). A read of any other
+row, or of that row after an unmarked write or a sleep, returns zero, which
+counts as a wrong payload for the watched sequence number.
+
+The reference keeps N and U as the Interface Specification, section 7.2,
+defines them, from the header fields registered one cycle late as in the
+header loop of the Juja-DLL Architecture, section 3.3. Its go-back walk
+starts at U after the ACK of the go-back header or at a retrain, ends at
+the N of that cycle, and expects each walk read at the entry after the last
+one, or at U when an ACK has freed that entry.
+
+The assumptions on the inputs, with the rule that each stands for, are
+listed in the table below.
+
+========================================  ==================================
+Assumption                                Rule
+========================================  ==================================
+Reset is held in the first cycle          Every flop resets synchronously
+                                          (section 12)
+new_take only with new_ok, rep_take only  Replay port handshake, asserted by
+with rep_valid                            new_take_with_ok and
+                                          rep_take_with_valid
+sleep_all only with U = N and no replay   SLEEP is entered only with an
+offered                                   empty replay buffer (section 9.2)
+========================================  ==================================
+
+The properties are the following:
+
+- N, U and the SEQ offered to new flits follow the reference, and a new
+  flit is taken only while d(N, U) is below DEPTH.
+- No bank write lands on the row of the watched entry while it lies
+  between U and N, so no unacknowledged entry is overwritten.
+- An offered replay of the watched sequence number carries its mark. Every
+  replay therefore carries the payload written with its sequence number,
+  and no live entry is lost to a write or a sleep.
+- Each read is offered in the next cycle and held until the builder takes
+  it.
+- Every walk read is the read that the reference walk expects. Within one
+  go-back each entry from U to N - 1 is read at most once and in order, and
+  an entry is passed over only after an ACK has freed it.
+- While the reference walk has entries left and no replay is waiting to be
+  taken, a read is issued. The walk therefore ends only after every entry
+  up to the N of its request was read or freed. Selective reads go ahead of
+  it.
+- A selective read names an entry between U and N, and names the watched
+  entry only when a selective RETRY for it arrived inside the window since
+  the last go-back, retrain or selective read of it.
+
+A selective RETRY can add a resend of an entry that the walk has already
+read, as section 7.2 allows, so exactly once holds for the walk reads of
+one go-back, and not for all resends. Whether a read comes from the
+selective queue or from the walk is taken from the controller's decode
+(read_issue, read_seq and head_live). The induction step needs the
+following invariants of the design, which are asserted as well: the
+controller's header register equals the reference's, its walk equals the
+reference walk, the queue holds at most 8 entries and the watched number
+at most once and only while it is requested, a live watched entry is held
+by its row, an offered replay of it is in the read register, and a bank
+sleeps only with the buffer empty.
+
+The proof closes by k-induction at depth 4 in 27 s. replay_reach runs
+the same harness in cover mode and reaches, within 12 steps, a walk read of
+the watched entry after another entry, a walk that passes over freed
+entries, a selective read of the watched entry during a walk, a take of its
+replay and a walk over 10 entries, so none of the properties above holds
+only because its trigger is out of reach. Both times were measured with
+the two runs alone, at a load average near 12 on 8 cores.
+
+DEPTH 128 and 256, with several banks, bank sleep beside live banks and a
+new flit in another bank during a replay read, are not proved. They are
+covered by the same properties in the bound checkers, which compare every
+offered replay with a copy of the payload taken and check every bank write
+against the live entries.
+
 4 Not proved
 ============
 
@@ -259,7 +351,7 @@ The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
 - The FEC decoder (section 3.3).
-- The replay buffer with its RAM banks.
+- The replay buffer at DEPTH 128 and 256 (section 3.8).
 - The reorder buffer beyond the bounded check of section 3.6.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of

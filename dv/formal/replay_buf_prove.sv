@@ -329,7 +329,7 @@ module replay_buf_prove
   // ==========================================================================
   // Reach
   // ==========================================================================
-  // Run by replay_buf_cover.sby, so that no property above holds only
+  // Run by replay_reach.sby, so that no property above holds only
   // because its trigger is out of reach
 
   always_comb begin
