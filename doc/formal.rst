@@ -56,7 +56,7 @@ fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        T
                 syndrome pair
 credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     43 s
 retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     13 s
-replay_buf      jj_replay_buf with          smtbmc bitwuzla  k-induction, 4    PASS     27 s
+replay_buf      jj_replay_buf with          smtbmc bitwuzla  k-induction, 4    PASS     31 s
                 jj_retry_ctrl, DEPTH 64
 replay_reach    jj_replay_buf with          smtbmc yices     cover, 16 steps   PASS     7 s
                 jj_retry_ctrl, DEPTH 64
@@ -84,8 +84,10 @@ retry_ctrl      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
                                     go_back_reaches_owed
 replay_buf      jj_replay_buf_chk   new_takes_next, no_overwrite_live,
                                     replay_payload_matches, rep_payload_held
-replay_buf      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
-                                    walk_in_order, walk_continues, selective_requested
+replay_buf      jj_retry_ctrl_chk   next_follows_writes, freed_by_ack, window_bound,
+                                    new_within_window, read_live, read_offered,
+                                    walk_in_order, walk_continues, walk_follows,
+                                    selective_requested, queue_bound
 reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
                                     ack_follows_releases, release_progress
 apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
@@ -330,19 +332,20 @@ at most once and only while it is requested, a live watched entry is held
 by its row, an offered replay of it is in the read register, and a bank
 sleeps only with the buffer empty.
 
-The proof closes by k-induction at depth 4 in 27 s. replay_reach runs
+The proof closes by k-induction at depth 4 in 31 s. replay_reach runs
 the same harness in cover mode and reaches, within 12 steps, a walk read of
 the watched entry after another entry, a walk that passes over freed
 entries, a selective read of the watched entry during a walk, a take of its
 replay and a walk over 10 entries, so none of the properties above holds
-only because its trigger is out of reach. Both times were measured with
-the two runs alone, at a load average near 12 on 8 cores.
+only because its trigger is out of reach. Both times are from one run of
+``make formal`` with two jobs at a load average near 26 on 8 cores, which
+took 360 s for its eight runs.
 
 DEPTH 128 and 256, with several banks, bank sleep beside live banks and a
 new flit in another bank during a replay read, are not proved. They are
-covered by the same properties in the bound checkers, which compare every
-offered replay with a copy of the payload taken and check every bank write
-against the live entries.
+checked in simulation only, by the same properties in the bound checkers,
+which compare every offered replay with a copy of the payload taken and
+check every bank write against the live entries.
 
 4 Not proved
 ============

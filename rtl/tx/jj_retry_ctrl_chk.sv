@@ -112,6 +112,13 @@ module jj_retry_ctrl_chk
   in_flight_span :
   assert property (disable iff (!reset_seen || rst) in_flight == seq_diff(next_seq, oldest_seq));
 
+  next_follows_writes :
+  assert property (disable iff (!reset_seen || rst) !link_down |=> next_seq == $past(
+      next_seq
+  ) + seq_t'($past(
+      write_issue
+  )));
+
   new_within_window :
   assert property (disable iff (!reset_seen || rst) write_issue |-> in_flight < window_size);
 
@@ -249,6 +256,15 @@ module jj_retry_ctrl_chk
   walk_continues :
   assert property (disable iff (!reset_seen || rst)
       walk_pending && !link_down && (!rep_valid || rep_take) |-> read_issue);
+
+  walk_follows :
+  assert property (disable iff (!reset_seen || rst) walk_active == walk_pending);
+
+  read_offered :
+  assert property (disable iff (!reset_seen || rst)
+      read_issue |=> link_down || (rep_valid && rep_seq == $past(
+      read_seq
+  )));
 
   // ==========================================================================
   // Selective requests
