@@ -56,10 +56,12 @@ fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        T
                 syndrome pair
 credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     43 s
 retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     13 s
-replay_buf      jj_replay_buf with          smtbmc bitwuzla  k-induction, 4    PASS     31 s
+replay_buf      jj_replay_buf with          smtbmc bitwuzla  k-induction, 4    PASS     55 s
                 jj_retry_ctrl, DEPTH 64
-replay_reach    jj_replay_buf with          smtbmc yices     cover, 16 steps   PASS     7 s
-                jj_retry_ctrl, DEPTH 64
+replay_buf_128  the same, DEPTH 128         smtbmc bitwuzla  k-induction, 4    PASS     98 s
+replay_buf_256  the same, DEPTH 256         smtbmc bitwuzla  k-induction, 4    PASS     79 s
+replay_cov      the same, DEPTH 64          smtbmc yices     cover, 16 steps   PASS     7 s
+replay_cov_256  the same, DEPTH 256         smtbmc yices     cover, 16 steps   PASS     10 s
 reorder_buf     jj_reorder_buf, DEPTH 64    abc pdr          PDR               UNDEC    see text
 reorder_bmc     jj_reorder_buf, DEPTH 64    abc bmc3         bounded, 20       PASS     182 s
                                                              steps
@@ -83,7 +85,9 @@ credit_mgr      jj_credit_mgr_chk   avail_is_limit_less_consumed, consumed_withi
 retry_ctrl      jj_retry_ctrl_chk   window_bound, new_within_window, read_live,
                                     go_back_reaches_owed
 replay_buf      jj_replay_buf_chk   new_takes_next, no_overwrite_live,
-                                    replay_payload_matches, rep_payload_held
+                                    replay_payload_matches, rep_payload_held,
+                                    access_awake
+replay_buf      jj_sram_sp_chk      no_access_asleep, sleep_idle_change
 replay_buf      jj_retry_ctrl_chk   next_follows_writes, freed_by_ack, window_bound,
                                     new_within_window, read_live, read_offered,
                                     walk_in_order, walk_continues, walk_follows,
@@ -266,13 +270,14 @@ The properties are the following:
 -----------------
 
 The harness runs the replay buffer with its retry controller at DEPTH 64,
-which gives one bank of 64 rows, with free peer headers, link-down, retrain,
-hold, takes and datapath sleep. Bit 0 of each new payload marks a watched
+128 and 256, which give one, two and four banks of 64 rows, with free peer
+headers and far-end DEPTH, link-down, retrain, hold, takes and datapath
+sleep. Bit 0 of each new payload marks a watched
 sequence number, chosen freely in the first cycle and held, and every other
 payload bit is zero. The buffer never inspects its payload, so one mark at a
-symbolic sequence number stands for any payload. The RAM wrapper is replaced
-by a model that keeps only the row of the last marked write and whether that
-row still holds it (``dv/formal/jj_sram_sp_mark.sv``). A read of any other
+symbolic sequence number stands for any payload. Each bank's RAM wrapper is
+replaced by a model that keeps only the row of the last marked write and
+whether that row still holds it (``dv/formal/jj_sram_sp_mark.sv``). A read of any other
 row, or of that row after an unmarked write or a sleep, returns zero, which
 counts as a wrong payload for the watched sequence number.
 
@@ -301,7 +306,8 @@ offered                                   empty replay buffer (section 9.2)
 The properties are the following:
 
 - N, U and the SEQ offered to new flits follow the reference, and a new
-  flit is taken only while d(N, U) is below DEPTH.
+  flit is taken only while d(N, U) is below the window, the smaller of
+  DEPTH and the far end's DEPTH (section 7.1).
 - No bank write lands on the row of the watched entry while it lies
   between U and N, so no unacknowledged entry is overwritten.
 - An offered replay of the watched sequence number carries its mark. Every
@@ -319,6 +325,8 @@ The properties are the following:
 - A selective read names an entry between U and N, and names the watched
   entry only when a selective RETRY for it arrived inside the window since
   the last go-back, retrain or selective read of it.
+- No bank is accessed while asleep or in a cycle in which its sleep input
+  changes, as the RAM wrapper requires.
 
 A selective RETRY can add a resend of an entry that the walk has already
 read, as section 7.2 allows, so exactly once holds for the walk reads of
@@ -329,23 +337,23 @@ following invariants of the design, which are asserted as well: the
 controller's header register equals the reference's, its walk equals the
 reference walk, the queue holds at most 8 entries and the watched number
 at most once and only while it is requested, a live watched entry is held
-by its row, an offered replay of it is in the read register, and a bank
-sleeps only with the buffer empty.
+by its row in an awake bank, an offered replay of it is in the read
+register, and the bank of every offered replay is awake.
 
-The proof closes by k-induction at depth 4 in 31 s. replay_reach runs
-the same harness in cover mode and reaches, within 12 steps, a walk read of
-the watched entry after another entry, a walk that passes over freed
-entries, a selective read of the watched entry during a walk, a take of its
-replay and a walk over 10 entries, so none of the properties above holds
-only because its trigger is out of reach. Both times are from one run of
-``make formal`` with two jobs at a load average near 26 on 8 cores, which
-took 360 s for its eight runs.
-
-DEPTH 128 and 256, with several banks, bank sleep beside live banks and a
-new flit in another bank during a replay read, are not proved. They are
-checked in simulation only, by the same properties in the bound checkers,
-which compare every offered replay with a copy of the payload taken and
-check every bank write against the live entries.
+The proof closes by k-induction at depth 4 at each DEPTH. The times of
+the replay rows in section 2 are from one run of ``make formal`` with two
+jobs at a load average near 19 on 8 cores, which took 465 s for its eleven
+runs. replay_cov and
+replay_cov_256 run the same harness in cover mode and reach, within 12
+steps, a walk read of the watched entry after another entry, a walk that
+passes over freed entries, a selective read of the watched entry during a
+walk, a take of its replay and a walk over 10 entries, and at DEPTH 256 a
+bank asleep beside live entries, so none of the properties above holds
+only because its trigger is out of reach. A new flit written beside a
+replay read in another bank needs 64 writes first and is beyond the cover
+depth. The induction step covers it, but no cover trace shows it. In
+simulation the bound checkers compare every offered replay with a copy of
+the payload taken and check every bank write against the live entries.
 
 4 Not proved
 ============
@@ -354,7 +362,6 @@ The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
 - The FEC decoder (section 3.3).
-- The replay buffer at DEPTH 128 and 256 (section 3.8).
 - The reorder buffer beyond the bounded check of section 3.6.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of

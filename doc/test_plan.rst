@@ -335,7 +335,7 @@ make mutants    Built, the live rows of the table run in CI, three waived and
                 three survivors listed as known issues
 make coverage   Built, line, branch and functional coverage of the runs made
                 with JJ_COVERAGE=1, run in CI after make test
-make formal     Built, six proofs and a cover run in CI, the FEC decoder proofs
+make formal     Built, eight proofs and two cover runs in CI, the FEC decoder proofs
                 undecided and kept out of the target (Juja-DLL Formal Proofs)
 make synth      Built, each unit and the whole block, default and layout builds,
                 setup and hold at both corners

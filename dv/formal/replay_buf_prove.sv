@@ -28,11 +28,6 @@ module replay_buf_prove
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_BITS = 3;
 
-  // The RAM model is looked at in bank 0 only
-  if (BANKS != 1) begin : g_one_bank
-    $error("replay_buf_prove needs DEPTH 64");
-  end
-
   logic started = 1'b0;
   seq_t watch;
 
@@ -215,6 +210,13 @@ module replay_buf_prove
     offer_seq_q <= replay.rep_seq;
   end
 
+  // Bank sleep of the cycle before
+  logic [BANKS-1:0] sleep_q;
+
+  always_ff @(posedge clk) begin
+    sleep_q <= u_buf.bank_sleep;
+  end
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -250,8 +252,11 @@ module replay_buf_prove
 
   logic [BANK_BITS-1:0] watch_bank;
   logic                 watch_row_written;
+  seq_t                 window;
 
   assign watch_bank = BANK_BITS'((watch >> ROW_BITS) & seq_t'(BANKS - 1));
+  assign window = (peer_depth == DEPTH_256 && DEPTH >= 256) ? seq_t'(256) :
+      ((peer_depth != DEPTH_64 && DEPTH >= 128) ? seq_t'(128) : seq_t'(64));
   assign watch_row_written = u_buf.bank_we[watch_bank] &&
       u_buf.bank_addr[watch_bank] == watch[ROW_BITS-1:0];
 
@@ -259,7 +264,7 @@ module replay_buf_prove
     if (started && !clear) begin
       window_follows :
       assert (next_seq == ref_next && oldest_seq == ref_oldest && replay.new_seq == ref_next);
-      new_within_window : assert (!wrote || in_flight < seq_t'(DEPTH));
+      new_within_window : assert (!wrote || in_flight < window);
       no_overwrite_live : assert (!(watch_row_written && watch_live));
       replay_payload_matches :
       assert (!(replay.rep_valid && replay.rep_seq == watch) || replay.rep_payload[0]);
@@ -269,6 +274,8 @@ module replay_buf_prove
       walk_continues : assert (!(walk_pending && (!replay.rep_valid || rep_take)) || read_issue);
       selective_live : assert (!read_queued || seq_t'(read_seq - ref_oldest) < in_flight);
       selective_requested : assert (!(read_queued && read_seq == watch) || watch_requested);
+      access_awake : assert ((u_buf.bank_access & u_buf.bank_sleep) == '0);
+      access_after_wake : assert ((u_buf.bank_access & (u_buf.bank_sleep ^ sleep_q)) == '0);
     end
   end
 
@@ -277,8 +284,20 @@ module replay_buf_prove
   // ==========================================================================
   // Invariants of the design that the induction step needs
 
-  logic watch_queued;
-  logic watch_queued_twice;
+  logic                               watch_queued;
+  logic                               watch_queued_twice;
+  logic [    BANKS-1:0]               mark_held;
+  logic [    BANKS-1:0][ROW_BITS-1:0] mark_row;
+  logic [    BANKS-1:0]               read_mark;
+  logic [BANK_BITS-1:0]               offer_bank;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_look
+    assign mark_held[b] = u_buf.g_bank[b].u_sram.mark_held;
+    assign mark_row[b]  = u_buf.g_bank[b].u_sram.mark_row;
+    assign read_mark[b] = u_buf.g_bank[b].u_sram.read_mark;
+  end
+
+  assign offer_bank = BANK_BITS'((u_buf.u_retry_ctrl.rep_seq_q >> ROW_BITS) & seq_t'(BANKS - 1));
 
   always_comb begin
     int unsigned count;
@@ -307,7 +326,7 @@ module replay_buf_prove
       assert (!walk_pending || (u_buf.u_retry_ctrl.walk_seq == walk_expect &&
                                 u_buf.u_retry_ctrl.walk_end == walk_stop));
       walk_span :
-      assert (!walk_pending || (32'(seq_t'(ref_next - walk_base)) <= DEPTH &&
+      assert (!walk_pending || (32'(seq_t'(ref_next - walk_base)) <= 2 * DEPTH &&
                                 seq_t'(ref_oldest - walk_base) <= seq_t'(ref_next - walk_base) &&
                                 seq_t'(walk_stop - walk_base) <= seq_t'(ref_next - walk_base) &&
                                 seq_t'(walk_next - walk_base) <= seq_t'(walk_stop - walk_base)));
@@ -315,21 +334,19 @@ module replay_buf_prove
       queued_requested : assert (!watch_queued || watch_requested);
       queued_once : assert (!watch_queued_twice);
       live_marked :
-      assert (!watch_live || (u_buf.g_bank[0].u_sram.mark_held &&
-                              u_buf.g_bank[0].u_sram.mark_row == watch[ROW_BITS-1:0]));
+      assert (!watch_live || (mark_held[watch_bank] && !u_buf.bank_sleep[watch_bank] &&
+                              mark_row[watch_bank] == watch[ROW_BITS-1:0]));
       offer_marked :
       assert (!(u_buf.u_retry_ctrl.rep_valid_q && u_buf.u_retry_ctrl.rep_seq_q == watch) ||
-              u_buf.g_bank[0].u_sram.read_mark);
-      asleep_empty :
-      assert (!u_buf.bank_sleep[watch_bank] || (ref_next == ref_oldest &&
-                                                 !u_buf.u_retry_ctrl.rep_valid_q));
+              read_mark[watch_bank]);
+      offer_awake : assert (!u_buf.u_retry_ctrl.rep_valid_q || !u_buf.bank_sleep[offer_bank]);
     end
   end
 
   // ==========================================================================
   // Reach
   // ==========================================================================
-  // Run by replay_reach.sby, so that no property above holds only
+  // Run by the cover runs, so that no property above holds only
   // because its trigger is out of reach
 
   always_comb begin
@@ -339,6 +356,15 @@ module replay_buf_prove
       selective_reads_watch : cover (read_queued && read_seq == watch && walk_pending);
       watch_resent : cover (replay.rep_valid && rep_take && replay.rep_seq == watch);
       walk_over_ten : cover (walk_pending && in_flight == seq_t'(10));
+    end
+  end
+
+  // Several banks only
+  if (BANKS > 1) begin : g_banks_reach
+    always_comb begin
+      if (started && !clear) begin
+        sleep_beside_live : cover (u_buf.bank_sleep != '0 && in_flight != '0);
+      end
     end
   end
 
