@@ -1,19 +1,0 @@
-[options]
-mode prove
-depth 3
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang --top fec_dec_prove -G MODE=0 jj_tables_pkg.sv jj_pkg.sv jj_rx_flit_if.sv jj_dec_flit_if.sv jj_clock_gate_open.sv jj_fec_dec.sv fec_dec_prove.sv
-prep -top fec_dec_prove
-
-[files]
-../../../rtl/common/jj_tables_pkg.sv
-../../../rtl/common/jj_pkg.sv
-../../../rtl/common/jj_rx_flit_if.sv
-../../../rtl/common/jj_dec_flit_if.sv
-../../../rtl/rx/jj_fec_dec.sv
-../jj_clock_gate_open.sv
-../fec_dec_prove.sv
