@@ -1,6 +1,5 @@
 [options]
 mode prove
-depth 1
 
 [engines]
 abc pdr

@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top fec_gate_prove -G GATE=0 jj_tables_pkg.sv jj_pkg.sv jj_rx_flit_if.sv jj_dec_flit_if.sv jj_clock_gate_open.sv jj_fec_dec.sv fec_gate_prove.sv
+prep -top fec_gate_prove
+
+[files]
+../../rtl/common/jj_tables_pkg.sv
+../../rtl/common/jj_pkg.sv
+../../rtl/common/jj_rx_flit_if.sv
+../../rtl/common/jj_dec_flit_if.sv
+../../rtl/rx/jj_fec_dec.sv
+jj_clock_gate_open.sv
+fec_gate_prove.sv
