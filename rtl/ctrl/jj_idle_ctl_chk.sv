@@ -13,10 +13,13 @@ module jj_idle_ctl_chk (
     input logic       ack_want,
     input logic       tx_quiet,
     input logic       entry,
-    input logic       sleep
+    input logic       sleep,
+    input logic       datapath_busy
 );
 
   localparam logic [1:0] MODE_AGREED = 2'd3;
+  localparam int unsigned DATAPATH_DRAIN = 8;
+  localparam int unsigned QUIET_BITS = $clog2(DATAPATH_DRAIN + 2);
 
   default clocking @(posedge clk);
   endclocking
@@ -53,18 +56,33 @@ module jj_idle_ctl_chk (
   sleep_from_entry :
   assert property (disable iff (!reset_seen || rst || !armed_q) sleep |-> entry && tx_quiet);
 
+  // Cycles since the last datapath activity
+  logic [QUIET_BITS-1:0] quiet_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || datapath_busy) begin
+      quiet_q <= '0;
+    end else if (quiet_q != '1) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  sleep_after_drain :
+  assert property (disable iff (!reset_seen || rst || !armed_q) sleep |-> quiet_q >= QUIET_BITS'(DATAPATH_DRAIN));
+
 endmodule
 
 bind jj_idle_ctl jj_idle_ctl_chk u_jj_idle_ctl_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .mode        (mode),
-    .drained     (drained),
-    .hold_new    (hold_new),
-    .flit_sent   (flit_sent),
-    .request_want(request_want),
-    .ack_want    (ack_want),
-    .tx_quiet    (tx_quiet),
-    .entry       (entry),
-    .sleep       (sleep)
+    .clk          (clk),
+    .rst          (rst),
+    .mode         (mode),
+    .drained      (drained),
+    .hold_new     (hold_new),
+    .flit_sent    (flit_sent),
+    .request_want (request_want),
+    .ack_want     (ack_want),
+    .tx_quiet     (tx_quiet),
+    .entry        (entry),
+    .sleep        (sleep),
+    .datapath_busy(datapath_busy)
 );

@@ -83,6 +83,13 @@ module jj_fec_dec_chk
   crc_take_exact :
   assert property (crc_take == (dec_valid && !dec_null && !uncorrectable));
 
+  // Each stage register took a leaving flit through its open gate
+  syndrome_gate_took_flit :
+  assert property (settled_q == 2'(PIPE_CYCLES) && dec_valid && !dec_null |-> $past(rx_valid, 2));
+
+  correct_gate_took_flit :
+  assert property (settled_q == 2'(PIPE_CYCLES) && dec_valid && !dec_null |-> $past(correct_open));
+
   // Order and latency, nulls included
   fixed_latency :
   assert property (settled_q == 2'(PIPE_CYCLES) |-> dec_valid == arrived_q[1]);

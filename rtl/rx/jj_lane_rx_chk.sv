@@ -26,7 +26,14 @@ module jj_lane_rx_chk
     input logic                   switch_placed,
     input logic                   switch_pulse,
     input logic                   switch_seq_valid,
-    input logic   [    LANES-1:0] lane_held
+    input logic   [    LANES-1:0] lane_held,
+    input logic                   window_valid,
+    input logic                   rotated_valid,
+    input logic   [    LANES-1:0] live_window,
+    input logic   [    LANES-1:0] live_rotated,
+    input logic   [    LANES-1:0] lane_clk_en,
+    input logic   [    LANES-1:0] rotate_clk_en,
+    input logic   [    LANES-1:0] line_clk_en
 );
 
   default clocking @(posedge clk);
@@ -43,6 +50,8 @@ module jj_lane_rx_chk
   end
 
   default disable iff (!reset_seen || rst);
+
+  localparam int unsigned AGE_BITS = $clog2(SKEW_MAX + 1);
 
   function automatic int unsigned width_lanes(input width_e code);
     return 1 << code;
@@ -174,6 +183,41 @@ module jj_lane_rx_chk
   no_lane_above_lanes :
   assert property (32'(rx_aligned >> LANES) == 0);
 
+  // ==========================================================================
+  // Lane clock gates
+  // ==========================================================================
+  // The age of the newest live word in the delay line counts the line shifts
+  // since it entered, so the line holds a live word while the age is below
+  // SKEW_MAX. The line has no reset, so words from before reset are not live.
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gate
+    logic [AGE_BITS-1:0] live_age;
+    logic                line_live;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        live_age <= AGE_BITS'(SKEW_MAX);
+      end else if (line_clk_en[lane]) begin
+        if (rotated_valid && live_rotated[lane]) begin
+          live_age <= '0;
+        end else if (live_age != AGE_BITS'(SKEW_MAX)) begin
+          live_age <= live_age + 1'b1;
+        end
+      end
+    end
+
+    assign line_live = live_age != AGE_BITS'(SKEW_MAX);
+
+    lane_gate_holds_live :
+    assert property (live_window[lane] || live_rotated[lane] || line_live |-> lane_clk_en[lane]);
+
+    rotate_gate_takes_live :
+    assert property (window_valid && live_window[lane] |-> rotate_clk_en[lane]);
+
+    line_gate_shifts_live :
+    assert property (rotated_valid && (live_rotated[lane] || line_live) |-> line_clk_en[lane]);
+  end
+
 endmodule
 
 bind jj_lane_rx jj_lane_rx_chk #(
@@ -198,5 +242,12 @@ bind jj_lane_rx jj_lane_rx_chk #(
     .switch_placed   (ctl.rx_switch_placed),
     .switch_pulse    (ctl.rx_switch),
     .switch_seq_valid(ctl.rx_switch_seq_valid),
-    .lane_held       (lane_held)
+    .lane_held       (lane_held),
+    .window_valid    (window_valid),
+    .rotated_valid   (rotated_valid),
+    .live_window     (live_window),
+    .live_rotated    (live_rotated),
+    .lane_clk_en     (lane_clk_en),
+    .rotate_clk_en   (rotate_clk_en),
+    .line_clk_en     (line_clk_en)
 );

@@ -140,6 +140,12 @@ module jj_lane_tx_chk
       width
   ) & phy_tx_lane_en & ~clock_on) == '0);
 
+  // The gate closes only after the edge that clears the output word
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gate
+    lane_gate_closed_on_zero :
+    assert property (!clock_on[lane] |-> phy_tx_data[lane*WORD_BITS+:WORD_BITS] == '0);
+  end
+
   // ==========================================================================
   // Width switch
   // ==========================================================================
