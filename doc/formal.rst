@@ -38,10 +38,12 @@ properties of their own and by the unit checkers in simulation.
 The proofs and their results are listed in the table below. The run times
 are the wall-clock times of one ``make formal`` with two jobs on the shared
 build machine, at a load average near 16 on 8 cores. The whole run took
-325 s of wall-clock time and 482 s of processor time. The FEC decoder rows
-and the reorder_buf row were run on their own and were not decided. They
-are kept in ``dv/formal/undecided``, outside ``make formal``, so that the
-target runs only the checks that close.
+325 s of wall-clock time and 482 s of processor time. The FEC decoder and
+clock gate rows were run with ``scripts/formal.py -j 1``, one proof at a
+time, at a load average near 22 on 8 cores, and took 471 s together. The
+reorder_buf row was run on its own and was not decided. It is kept in
+``dv/formal/undecided``, outside ``make formal``, so that the target runs
+only the checks that close.
 
 ==============  ==========================  ===============  ================  =======  ========
 Proof           Unit and size               Engine           Method            Result   Time
@@ -50,10 +52,13 @@ crc_pipe        jj_crc_pipe, zero span      smtbmc yices     k-induction, 5    P
                 and 125 single-bit spans
 rs_enc          jj_rs_enc, zero span and    smtbmc yices     k-induction, 3    PASS     66 s
                 every single-bit span
-fec_dec         jj_fec_dec, single symbol   smtbmc yices     k-induction, 3    TIMEOUT  900 s
-                errors
-fec_outcome     jj_fec_dec, every           smtbmc yices     bounded, 5        TIMEOUT  see text
-                syndrome pair
+fec_syndrome    jj_fec_dec syndrome stage,  abc pdr          PDR               PASS     24 s
+                every single-bit flit
+fec_locate      jj_fec_dec locate, free     abc pdr          PDR               PASS     9 s
+                syndromes, per codeword
+fec_outcome     jj_fec_dec registers and    smtbmc yices     k-induction, 4    PASS     185 s
+                correction, syndromes and
+                locate cut
 credit_mgr      jj_credit_mgr, CLASSES 2    smtbmc bitwuzla  k-induction, 3    PASS     43 s
 retry_ctrl      jj_retry_ctrl, DEPTH 64     smtbmc bitwuzla  k-induction, 4    PASS     13 s
 reorder_buf     jj_reorder_buf, DEPTH 64    abc pdr          PDR               UNDEC    see text
@@ -61,6 +66,16 @@ reorder_bmc     jj_reorder_buf, DEPTH 64    abc bmc3         bounded, 20       P
                                                              steps
 apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     177 s
                 two free clocks
+fec_syn_gate    jj_fec_dec                  abc pdr          PDR               PASS     6 s
+fec_corr_gate   jj_fec_dec                  abc pdr          PDR               PASS     9 s
+lane_gate       jj_lane_rx, LANES 4, gate   abc pdr          PDR               PASS     125 s
+                latch, free clock
+lane_rot_gate   jj_lane_rx, LANES 4         abc pdr          PDR               PASS     14 s
+lane_line_gate  jj_lane_rx, LANES 4, gate   abc pdr          PDR               PASS     78 s
+                latch, free clock
+lane_tx_gate    jj_lane_tx, LANES 4, gate   abc pdr          PDR               PASS     18 s
+                latch, free clock
+sleep_gate      jj_idle_ctl                 abc pdr          PDR               PASS     2 s
 ==============  ==========================  ===============  ================  =======  ========
 
 The concurrent assertions that carry the same properties in the bound
@@ -71,7 +86,8 @@ Proof           Checker             Assertions
 ==============  ==================  =====================================================
 crc_pipe        jj_crc_pipe_chk     crc_matches, gate_open_on_load, stages_follow
 rs_enc          jj_rs_enc_chk       parity_matches, gate_open_on_load
-fec_dec,        jj_fec_dec_chk      outcome_flags, outcome_flit (simulation only)
+fec_syndrome,   jj_fec_dec_chk      outcome_flags, outcome_flit
+fec_locate,
 fec_outcome
 credit_mgr      jj_credit_mgr_chk   avail_is_limit_less_consumed, consumed_within_limit,
                                     no_credit_before_grant, held_follows,
@@ -82,6 +98,13 @@ reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
                                     ack_follows_releases, release_progress
 apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
                                     read_data_returned, access_fields
+fec_syn_gate,   jj_fec_dec_chk      syndrome_gate_took_flit, correct_gate_took_flit
+fec_corr_gate
+lane_gate,      jj_lane_rx_chk      lane_gate_holds_live, rotate_gate_takes_live,
+lane_rot_gate,                      line_gate_shifts_live
+lane_line_gate
+lane_tx_gate    jj_lane_tx_chk      lane_gate_closed_on_zero
+sleep_gate      jj_idle_ctl_chk     sleep_after_drain
 ==============  ==================  =====================================================
 
 3 Properties
@@ -124,31 +147,43 @@ of the 2,016 bits, and that the stage gate is open on every load.
 3.3 FEC decoder
 ---------------
 
-The FEC decoder has no proof in this version. At elaboration, the field
-tables and the syndrome table (32 rows of 2,048 bits) are compared with the
-field stepped one bit at a time and with S0 = c(1) and S1 = c(2) as section
-3.5 defines them, and this comparison passes. The harness
-(``dv/formal/fec_dec_prove.sv``) uses the zero codeword, which is sufficient
-because the decoder output is the received flit XORed with a correction
-that depends only on the syndromes, and the syndromes are linear in the
-flit. It has two stimuli, each with its own ``.sby`` file:
+The decoder is proved in three parts, each against the Interface
+Specification, section 3.5, and each with its own harness. A whole-decoder
+proof with a symbolic error left the solvers undecided after 900 s, so the
+decoder is cut at its own signals with the Yosys ``cutpoint`` command, which
+makes a net a free input in every cycle. Together the parts cover every
+flit.
 
-- fec_dec: one symbol error of any value, zero included, at any symbolic
-  symbol of either codeword. The output must be the codeword, the error
-  counted as corrected in its own codeword only, and the flit never flagged
-  uncorrectable. A zero value covers a clean flit.
-- fec_outcome: free bytes in the four parity symbols. Symbols 126 and 127
-  of a codeword give S0 = a + b and S1 = 2a + b, so every pair of
-  syndromes of both codewords is reached. The corrected and uncorrectable
-  flags and the output flit must follow the syndrome table of section 3.5.
+- fec_syndrome: the syndrome network of stage 0, fed a flit with one set
+  bit at a symbolic position (codeword, symbol and bit), gives S0 = v and
+  S1 = v * 2^(127-m) in that codeword and zero in the other, with the field
+  stepped one bit at a time in the harness. The network is made of AND
+  gates with constants and XOR gates only, so it is linear in the flit, and
+  agreement on every single-bit flit is agreement on every flit. Free bytes
+  at a symbolic symbol left yices undecided after 5 minutes and PDR after 10
+  minutes, because each syndrome bit is then a wide XOR of free values.
+- fec_locate: with the syndrome register cut, the locate logic of each
+  codeword is compared with the outcome table for every pair of syndromes.
+  The error-free flag is set exactly when both syndromes are zero, the
+  single-error flag exactly when both are nonzero and p = log S1 - log S0
+  mod 255 is at most 127, and the symbol is then 127 - p. The harness makes
+  its own log table at elaboration by stepping the field, so the design's
+  tables are not trusted. A reference that searched p by doubling S0 took
+  PDR 400 s for one codeword.
+- fec_outcome: with the syndrome network and the locate outputs cut, the
+  registers and the correction are proved by k-induction. A flit that leaves
+  two cycles after it arrived and is not a clean null carries its two
+  codewords with the byte of each located symbol XORed with that
+  codeword's S0, the corrected flags equal the single-error flags, and the
+  uncorrectable flag is set exactly when a codeword is neither free of
+  errors nor a single error.
 
-The k-induction of fec_dec did not close within 900 s, and its base case
-up to step 2 does not yet reach a decoded flit. For fec_outcome the
-induction step did not close within 5 minutes, and a bounded check to depth
-5 had not finished the first step with a decoded flit (step 3) after 8
-minutes. Both are run with ``cd dv/formal/undecided && sby -f NAME.sby``.
-The same outcome table runs in simulation as ``outcome_flags`` and
-``outcome_flit`` in the decoder checker.
+A single-symbol error of value v at symbol m gives p = 127 - m, so by the
+three parts it is corrected in its own codeword only and the flit is not
+flagged. A clean flit has zero syndromes, so it leaves unchanged and
+unflagged. In simulation the decoder checker compares every decoded flit
+and its flags with the outcome table as ``outcome_flags`` and
+``outcome_flit``.
 
 3.4 Credit manager
 ------------------
@@ -239,6 +274,16 @@ It cannot reach the progress bound, a full window or a wrap of the sequence
 numbers, which remain covered by the checker in the unit and top-level
 simulations only.
 
+Two further runs on the same harness did not close. PDR ran for 20 minutes
+without a decision, in which ABC proved one of its four property outputs and
+timed out on the other three in each of 42 passes. A bounded check of 40
+steps reached 18 steps in 380 s, the last step alone taking 240 s, so
+``make formal`` keeps 20 steps. Each clock cycle takes two steps of the free
+clock, and the 40-cycle progress bound alone would need more than 80 steps.
+A single-clock harness with the gated skid and queue entries modelled by
+load enables, and k-induction with invariants on the window, the skids and
+the queue, were not tried in this version.
+
 3.7 APB crossing
 ----------------
 
@@ -252,17 +297,63 @@ The properties are the following:
 - A read returns the data of its core access.
 - A core access carries the address, data and direction of the transfer.
 
+3.8 Clock gate enables
+----------------------
+
+Each gate enable of the FEC decoder, lane receive, lane transmit and the
+sleep decision has a proof of its own. A gate opens in a cycle when its
+enable is high, so each property names the cycles in which the registers
+behind the gate must take a value. The FEC and rotation proofs run on one
+global clock with the open gate. The lane, line and lane transmit proofs
+keep the latch model of ``jj_clock_gate`` and run with ``multiclock on``
+and a free clock, because their properties depend on a closed gate holding
+its registers. The gates and properties are listed in the table below.
+
+==============  ====================  ==============================================
+Proof           Gate                  Property
+==============  ====================  ==============================================
+fec_syn_gate    u_syndrome_gate       A flit that leaves the decoder and is not a
+                                      clean null found the gate open two cycles
+                                      earlier.
+fec_corr_gate   u_correct_gate        The same flit found the gate open one cycle
+                                      earlier.
+lane_gate       g_gate.u_lane_gate    Open while the window, rotation register or
+                                      delay line of the lane holds a live word,
+                                      which must still reach the deskew output
+                                      register.
+lane_rot_gate   g_gate.u_rotate_gate  Open for every valid window word of the lane
+                                      that is live.
+lane_line_gate  g_gate.u_line_gate    Open for every valid rotated word while that
+                                      word or a word in the delay line is live.
+lane_tx_gate    g_clock.u_clock_gate  A lane whose gate is closed sends zero, so the
+                                      gate closes only after the edge that clears
+                                      the output word.
+sleep_gate      jj_dll                The sleep decision of the idle control comes
+                u_datapath_gate       only after 8 cycles (DATAPATH_DRAIN) without
+                                      datapath_busy.
+==============  ====================  ==============================================
+
+The delay line has no reset, so the line proofs look only at slots written
+since reset, and the line checker tracks the age of the newest live word
+instead. The datapath gate closes two cycles after the sleep decision, one
+for the datapath_sleep register of the power manager and one for the gate
+register of the top level. That datapath_busy stays low in the decision
+cycle and while asleep depends on the units around the power manager, so it
+is checked in simulation only, by ``gate_closed_only_when_quiet`` in the top
+level checker. The sleep proof runs on ``jj_idle_ctl`` alone. A harness of
+the whole power manager with free inputs never reached SLEEP (PDR proved
+that datapath_sleep stays low), so it could not show the property and was
+not kept.
+
 4 Not proved
 ============
 
 The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
-- The FEC decoder (section 3.3).
 - The replay buffer with its RAM banks.
 - The reorder buffer beyond the bounded check of section 3.6.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of
   linearity.
-- The clock-gate enables of the FEC engine, the lane datapaths and the
-  datapath sleep, which are covered by the unit checkers in simulation.
+- The datapath sleep gate beyond the sleep decision (section 3.8).

@@ -335,8 +335,9 @@ make mutants    Built, the live rows of the table run in CI, three waived and
                 three survivors listed as known issues
 make coverage   Built, line, branch and functional coverage of the runs made
                 with JJ_COVERAGE=1, run in CI after make test
-make formal     Built, five proofs in CI, the FEC decoder proofs undecided and
-                kept out of the target (Juja-DLL Formal Proofs)
+make formal     Built, every proof of the proof document in CI, the FEC
+                decoder in three parts and the clock gate enables one proof
+                each, the reorder buffer bounded only (Juja-DLL Formal Proofs)
 make synth      Built, each unit and the whole block, default and layout builds,
                 setup and hold at both corners
 make pnr        Built for the 4-64-4 build unit by unit, not every unit laid out
