@@ -20,6 +20,7 @@ module lane_gate_prove
   localparam int unsigned GATE_LANE = 0;
   localparam int unsigned GATE_ROTATE = 1;
   localparam int unsigned GATE_LINE = 2;
+  localparam int unsigned GATE_FIRST_WORD = 3;
 
   // ==========================================================================
   // Lane receive
@@ -106,6 +107,13 @@ module lane_gate_prove
           rotate_gate_takes_live :
           assert (!(u_lane_rx.window_valid && u_lane_rx.live_window[lane]) ||
                   u_lane_rx.g_gate[lane].u_rotate_gate.en);
+        end
+        // Fails: the gate opens one cycle after the internal lane-up rises,
+        // so the first valid word of a rising lane misses the window while
+        // its live mark is set
+        if (GATE == GATE_FIRST_WORD) begin
+          lane_gate_takes_live :
+          assert (!(phy_rx_valid && u_lane_rx.live[lane]) || u_lane_rx.g_gate[lane].u_lane_gate.en);
         end
         if (GATE == GATE_LINE) begin
           line_gate_shifts_live :
