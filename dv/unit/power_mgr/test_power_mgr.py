@@ -643,6 +643,45 @@ async def retrain_needs_far_training(dut):
     bench.force = {}
 
 
+async def unmarked_words(bench, cycles):
+    """Run with a silent far end and count the DUT training words, each of
+    which must carry ALIGNED = 0."""
+    dut = bench.dut
+    words = 0
+    for _ in range(cycles):
+        await bench.step()
+        train = int(dut.tx_train.value) & lane_mask(int(dut.tx_width.value))
+        if train and int(dut.phy_tx_strobe.value):
+            words += 1
+            assert int(dut.tx_aligned.value) == 0, \
+                f"ALIGNED set with no far training word received, cycle {bench.cycle}, state {bench.state()}"
+    return words
+
+
+@cocotb.test()
+async def aligned_mark_needs_far_training(dut):
+    """ALIGNED stays 0 in a training that has received no far training word,
+    also in the first word after a training timeout or a link-down restarts
+    the training."""
+    bench = PowerBench(dut, 12)
+    peer = Peer(bench.rng, 2)
+    peer.silent = True
+    await bench.start(peer, 2, train_timeout=1500, health_timeout=500)
+
+    # Training from fresh state, restarted by its timeouts
+    words = await unmarked_words(bench, 5000)
+    assert bench.events["train_timeout"] == 3 and words > 4000
+
+    peer.silent = False
+    await bring_up(bench, 2, 2, 2)
+
+    # A silent far end in ACTIVE: retrain, link-down into TRAIN, timeouts
+    peer.silent = True
+    words = await unmarked_words(bench, 6000)
+    assert bench.events["retrain"] == 1 and bench.events["link_down"] == 1
+    assert bench.events["train_timeout"] >= 4 and words > 4000
+
+
 
 # ============================================================================
 # Width changes
