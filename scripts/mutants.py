@@ -107,21 +107,33 @@ def swap_select(text):
     return [match.group(1) + match.group(4) + match.group(3) + match.group(2) + match.group(5)]
 
 
+def swap_arms(text, previous):
+    """Swap the arms of a select whose condition ends the line before."""
+    match = re.fullmatch(r"([^?:]+?)(\s:\s)([^?]+?)(;?)", text)
+    # A colon inside brackets is a part select, not a second select
+    if not previous.endswith("?") or not match or ":" in re.sub(r"\[[^\]]*\]", "", match.group(3)):
+        return []
+    if not (balanced(match.group(1)) and balanced(match.group(3))):
+        return []
+    return [match.group(3) + match.group(2) + match.group(1) + match.group(4)]
+
+
 def drop_reset(text, in_reset):
     match = re.fullmatch(r"(\S+)(\s*<=\s*)(.+);", text)
     return [f"{match.group(1)}{match.group(2)}{match.group(1)};"] if in_reset and match and match.group(3) != match.group(1) else []
 
 
 OPERATORS = [
-    ("eq_ne", lambda t, r: swap_at(t, r"(==|!=)", {"==": "!=", "!=": "=="})),
-    ("lt_le", lambda t, r: swap_at(t, COMPARE, {"<": "<=", ">": ">="})),
-    ("add_sub", lambda t, r: swap_at(t, BINARY, {"+": "-", "-": "+"})),
-    ("and_or", lambda t, r: swap_at(t, BITWISE, {"&": "|", "|": "&"})),
-    ("land_lor", lambda t, r: swap_at(t, r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
-    ("invert_cond", lambda t, r: invert_condition(t)),
-    ("const_flip", lambda t, r: swap_at(t, r"(1'b[01])", {"1'b0": "1'b1", "1'b1": "1'b0"})),
-    ("drop_reset", lambda t, r: drop_reset(t, r)),
-    ("swap_select", lambda t, r: swap_select(t)),
+    ("eq_ne", lambda t, r, p: swap_at(t, r"(==|!=)", {"==": "!=", "!=": "=="})),
+    ("lt_le", lambda t, r, p: swap_at(t, COMPARE, {"<": "<=", ">": ">="})),
+    ("add_sub", lambda t, r, p: swap_at(t, BINARY, {"+": "-", "-": "+"})),
+    ("and_or", lambda t, r, p: swap_at(t, BITWISE, {"&": "|", "|": "&"})),
+    ("land_lor", lambda t, r, p: swap_at(t, r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("invert_cond", lambda t, r, p: invert_condition(t)),
+    ("const_flip", lambda t, r, p: swap_at(t, r"(1'b[01])", {"1'b0": "1'b1", "1'b1": "1'b0"})),
+    ("drop_reset", lambda t, r, p: drop_reset(t, r)),
+    ("swap_select", lambda t, r, p: swap_select(t)),
+    ("swap_arms", lambda t, r, p: swap_arms(t, p)),
 ]
 
 # ============================================================================
@@ -171,7 +183,7 @@ def kind_of(code):
 
 def candidates(path):
     """(line number, code, kind, [(operator, new code)]) for each line an operator applies to."""
-    rows, in_reset, in_block = [], False, False
+    rows, in_reset, in_block, previous = [], False, False, ""
     for number, line in enumerate(path.read_text().splitlines(), 1):
         code = line.split("//")[0].strip()
         if "/*" in code:
@@ -179,6 +191,8 @@ def candidates(path):
         if in_block:
             in_block = "*/" not in code
             continue
+        # The select operators need the line before a continued select
+        before, previous = previous, code or previous
         if re.search(r"\bif \(.*\brst\b", code):
             in_reset = True
         elif re.search(r"\belse\b|\bend\b\s*$|always", code):
@@ -186,7 +200,8 @@ def candidates(path):
         condition = re.search(r"\bif \((.*)\)", code)
         if not code or SKIP.match(code) or (condition and not re.search(r"[a-z]", condition.group(1))):
             continue
-        variants = [(name, new) for name, apply in OPERATORS for new in apply(code, in_reset) if new != code]
+        variants = [(name, new) for name, apply in OPERATORS for new in apply(code, in_reset, before)
+                    if new != code]
         if variants:
             rows.append((number, code, kind_of(code), variants))
     return rows
