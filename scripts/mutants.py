@@ -400,6 +400,64 @@ def run(args):
     return 1 if args.ci and failed else 0
 
 
+# ============================================================================
+# Equivalence proofs
+# ============================================================================
+# A waived row needs a proof that its mutant is equivalent to the clean RTL.
+# dv/mutants/proofs/<id>.sby names its files with {root} for the repository,
+# {proof} for the proof folder and {mutant} for the mutated file, whose
+# module gets the suffix _mutant so that a miter can hold both copies.
+
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
+
+
+def prove(args):
+    rows, _ = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    template = PROOFS / f"{args.id.lower()}.sby"
+    if row is None or not template.exists():
+        print(f"{args.id}: no row or no proof file")
+        return 1
+    work = WORK / f"{row['id']}-proof"
+    shutil.rmtree(work, ignore_errors=True)
+    copy = work / "copy"
+    (copy / row["file"]).parent.mkdir(parents=True)
+    shutil.copy2(ROOT / row["file"], copy / row["file"])
+    problem = apply(row, copy)
+    if problem:
+        print(f"{row['id']}: {problem}")
+        return 1
+    module = Path(row["file"]).stem
+    text = (copy / row["file"]).read_text()
+    mutant = work / "mutant.sv"
+    mutant.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_mutant", text, flags=re.M))
+    sby = work / template.name
+    sby.write_text(template.read_text().replace("{root}", str(ROOT)).replace("{proof}", str(PROOFS))
+                   .replace("{mutant}", str(mutant)))
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    process = subprocess.Popen(["sby", "-f", "--prefix", str(work / "sby"), str(sby)], cwd=work, env=env,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        print(f"{row['id']}: TIMEOUT after {args.timeout} s, not proved")
+        return 1
+    (work / "sby.log").write_text(output)
+
+    # Every task must end in PASS, and an unknown or missing status fails
+    statuses = {}
+    for status in sorted(work.glob("sby*/status")) or [work / "sby" / "status"]:
+        statuses[status.parent.name] = status.read_text().split()[0] if status.exists() else "ERROR"
+    for task, status in statuses.items():
+        print(f"{row['id']} {task}: {status}")
+    proved = process.returncode == 0 and statuses and all(status == "PASS" for status in statuses.values())
+    print(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -413,11 +471,16 @@ def main():
     run_parser.add_argument("-j", "--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("ids", nargs="*")
+    prove_parser = commands.add_parser("prove", help="prove a waived row equivalent from reset")
+    prove_parser.add_argument("--timeout", type=int, default=1800)
+    prove_parser.add_argument("id")
     args = parser.parse_args()
     WORK.mkdir(parents=True, exist_ok=True)
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 
