@@ -56,14 +56,17 @@ FEC decoder               dv/unit/jj_fec_dec        No error, one symbol error a
                                                     and reedsolo
 RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, duplicates, sequence   Written
                                                     wrap, long stalls, reorder full, reset in mid-
-                                                    traffic, against a Python receiver model
+                                                    traffic, against a Python receiver model. The
+                                                    reorder buffer alone with copies of flits in a
+                                                    bank, in its output queue or released
 RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
                                                     after link-down, invalid descriptor
 Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written
                                                     training timeout, far end with fresh state,
                                                     retrain request, triggers and timeout, reset,
                                                     a SW_WIDTH target swept across the idle
-                                                    decision
+                                                    decision, ALIGNED clear while no far training
+                                                    word has arrived
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -319,7 +322,7 @@ make measure     Share of cycles in SLEEP and wake     Reported, no limit       
 6 Runs
 ======
 
-CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (30 one-line faults across the units, each run against the test named in its table row). make synth and make pnr run for a release.
+CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (the one-line faults of section 7, each run against the tests named in its table row). make synth and make pnr run for a release.
 
 The state of each run is listed in the table below.
 
@@ -331,8 +334,8 @@ make elab       Built, default build
 make test       Built, unit and top-level tests
 make model      Built, both models
 make regs       Built, checks that the generated register files are current
-make mutants    Built, the live rows of the table run in CI, three waived and
-                three survivors listed as known issues
+make mutants    Built, the live rows of the table run in CI, two waived with
+                proofs and no survivor (section 7)
 make coverage   Built, line, branch and functional coverage of the runs made
                 with JJ_COVERAGE=1, run in CI after make test
 make formal     Built, five proofs in CI, the FEC decoder proofs undecided and
@@ -344,3 +347,45 @@ make pnr        Built for the 4-64-4 build unit by unit, not every unit laid out
 make gls        Built, the routed netlist of a laid-out unit against its unit
                 testbench, not part of CI
 ==============  ==================================================================
+
+7 Mutants
+=========
+
+A mutant is a one-line fault that ``scripts/mutants.py`` applies to a copy of the repository, never to the product. The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its file, line, old and new text, operator and the tests that must kill it. Rows stay once committed, and later draws only add rows. A row whose line has left the RTL is dropped with its reason. When a version changes RTL lines, ``scripts/mutants.py draw --since REV`` adds rows on the lines changed since REV, the revision at which the table was last drawn, and the new rows are run before the version is released.
+
+The operators are listed in the table below.
+
+=============  ===============================================================
+Operator       Change
+=============  ===============================================================
+eq_ne          ``==`` and ``!=`` swapped
+lt_le          ``<`` to ``<=`` and ``>`` to ``>=``
+add_sub        ``+`` and ``-`` swapped between spaced operands
+and_or         ``&`` and ``|`` swapped
+land_lor       ``&&`` and ``||`` swapped
+invert_cond    Condition of an ``if`` inverted
+const_flip     ``1'b0`` and ``1'b1`` swapped
+drop_reset     A register keeps its value in its reset branch
+swap_select    Arms of a select on one line swapped
+swap_arms      Arms of a select whose condition ends the line before swapped
+=============  ===============================================================
+
+A mutant is killed when one of its tests fails in simulation, by a check of the test, a bound assertion or the cycle watchdog of the testbench. A build error or a wall-clock time-out is never a kill. A mutant that survives needs a new test, written from the Juja-DLL Interface Specification, that shows its effect at the ports of the unit or of the link, or a proof that it is equivalent to the clean RTL. The design is never changed so that a mutant gets caught.
+
+At most two rows are waived, and each needs a proof. ``scripts/mutants.py prove ID`` applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output in every later cycle. Every register pair is asserted equal as well, so that k-induction closes the proof. A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a second task that proves the condition in the unit that drives that input. The proof counts only if every task ends in PASS, and a waiver without a proof is listed as unproved.
+
+The state of the table is listed below.
+
+==========================  ====  ================================================
+Status                      Rows  Remark
+==========================  ====  ================================================
+Killed                      59    Each by a test named in its row
+Waived, proved equivalent   2     M18 at DEPTH 256 and M61 at LANES 16
+Survived                    0
+Dropped                     12    Line gone or no build (10), and M36 and M48,
+                                  whose waivers were never proved, replaced by
+                                  M73 and M72
+Total                       73
+==========================  ====  ================================================
+
+The reorder buffer mutant M66 accepts a copy of a flit already read into its output queue. The RX checker drops every copy of a flit that it has already forwarded, as read from its code and not proved, so no copy reaches the reorder buffer through the checker. M66 is therefore killed by a test of the reorder buffer at its own ports (``dv/unit/rx_check/test_reorder_buf.py``), and the RX checker test does not reach it.
