@@ -372,7 +372,7 @@ swap_arms      Arms of a select whose condition ends the line before swapped
 
 A mutant is killed when one of its tests fails in simulation, by a check of the test, a bound assertion or the cycle watchdog of the testbench. A build error or a wall-clock time-out is never a kill. A mutant that survives needs a new test, written from the Juja-DLL Interface Specification, that shows its effect at the ports of the unit or of the link, or a proof that it is equivalent to the clean RTL. The design is never changed so that a mutant gets caught.
 
-At most two rows are waived, and each needs a proof. ``scripts/mutants.py prove ID`` applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output in every later cycle. Every register pair is asserted equal as well, so that k-induction closes the proof. A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a second task that proves the condition in the unit that drives that input. The proof counts only if every task ends in PASS, and a waiver without a proof is listed as unproved.
+At most two rows are waived, and each needs a proof. ``scripts/mutants.py prove ID`` applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output in every later cycle. Every register pair is asserted equal as well, so that k-induction closes the proof. A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a second task that proves the condition in the unit that drives that input. The proof counts only if every task ends in PASS, and a waiver without a proof is listed as unproved. make mutants runs the proof of every waived row after its tests, so a waiver fails the run once a change breaks its proof, and more than two waived rows fail the run as well.
 
 The state of the table is listed below.
 

@@ -26,6 +26,7 @@ HEADER = [
     "# Rows stay once committed, later draws only add rows",
 ]
 CI_PREFIX = "# ci units:"
+WAIVER_LIMIT = 2
 
 # ============================================================================
 # Units and their tests
@@ -388,12 +389,22 @@ def run(args):
         known = row["status"] == "survived"
         if outcome == "survived" and known:
             print(f"{row['id']} survived, a known issue of the table")
+        # A waiver stands only while its proof passes on this version
+        if outcome == "survived" and waived:
+            proved, lines = prove_row(row, args.timeout)
+            print("\n".join(lines), flush=True)
+            if not proved:
+                failed.append(row["id"])
         # A row whose line is gone leaves the table, and a later draw adds rows
         if outcome != "killed" and not outcome.startswith("dropped") and not (outcome == "survived" and
                                                                              (waived or known)):
             failed.append(row["id"])
         if not args.ci and not (outcome == "survived" and waived):
             row["status"] = "dropped: does not build" if outcome == "build error" else outcome
+    waivers = [row["id"] for row in rows if row["status"].startswith("waived")]
+    if len(waivers) > WAIVER_LIMIT:
+        print(f"{len(waivers)} waived rows, above the limit of {WAIVER_LIMIT}: {' '.join(waivers)}")
+        failed += [name for name in waivers if name not in failed]
     if not args.ci:
         write_table(rows, ci_units)
     print(f"{len(selected)} mutants in {time.monotonic() - started:.0f} s, not killed: {' '.join(failed) or 'none'}")
@@ -411,22 +422,25 @@ def run(args):
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 
 
-def prove(args):
-    rows, _ = read_table()
-    row = next((row for row in rows if row["id"] == args.id), None)
-    template = PROOFS / f"{args.id.lower()}.sby"
-    if row is None or not template.exists():
-        print(f"{args.id}: no row or no proof file")
-        return 1
+def sby_tasks(text):
+    """Task names of a .sby file, or one unnamed task."""
+    match = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    return [line.split()[0] for line in match.group(1).splitlines() if line.strip()] if match else [None]
+
+
+def prove_row(row, timeout):
+    """Run the proof of one row. Returns (proved, report lines)."""
+    template = PROOFS / f"{row['id'].lower()}.sby"
+    if not template.exists():
+        return False, [f"{row['id']}: no proof file {template.relative_to(ROOT)}"]
     work = WORK / f"{row['id']}-proof"
     shutil.rmtree(work, ignore_errors=True)
     copy = work / "copy"
     (copy / row["file"]).parent.mkdir(parents=True)
     shutil.copy2(ROOT / row["file"], copy / row["file"])
-    problem = apply(row, copy)
+    problem = apply(dict(row), copy)
     if problem:
-        print(f"{row['id']}: {problem}")
-        return 1
+        return False, [f"{row['id']}: {problem}"]
     module = Path(row["file"]).stem
     text = (copy / row["file"]).read_text()
     mutant = work / "mutant.sv"
@@ -439,22 +453,34 @@ def prove(args):
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     try:
-        output, _ = process.communicate(timeout=args.timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         output, _ = process.communicate()
-        print(f"{row['id']}: TIMEOUT after {args.timeout} s, not proved")
-        return 1
+        (work / "sby.log").write_text(output)
+        return False, [f"{row['id']}: time-out after {timeout} s"]
     (work / "sby.log").write_text(output)
 
-    # Every task must end in PASS, and an unknown or missing status fails
-    statuses = {}
-    for status in sorted(work.glob("sby*/status")) or [work / "sby" / "status"]:
-        statuses[status.parent.name] = status.read_text().split()[0] if status.exists() else "ERROR"
-    for task, status in statuses.items():
-        print(f"{row['id']} {task}: {status}")
-    proved = process.returncode == 0 and statuses and all(status == "PASS" for status in statuses.values())
-    print(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
+    # Every task must end in PASS, and a missing or other status fails
+    lines = []
+    proved = process.returncode == 0
+    for task in sby_tasks(template.read_text()):
+        folder = work / (f"sby_{task}" if task else "sby")
+        status = (folder / "status").read_text().split()[0] if (folder / "status").exists() else "no status"
+        lines.append(f"{row['id']} {task or 'proof'}: {status}")
+        proved = proved and status == "PASS"
+    lines.append(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
+    return proved, lines
+
+
+def prove(args):
+    rows, _ = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None:
+        print(f"{args.id}: no such row")
+        return 1
+    proved, lines = prove_row(row, args.timeout)
+    print("\n".join(lines))
     return 0 if proved else 1
 
 
