@@ -97,13 +97,11 @@ The items below are open in this version. Each has its reason.
 | Item | Status |
 |---|---|
 | Long random run at seed 3 | `make long` with `JJ_SEED=3` fails on this version. After the lost lanes, end a reads FLITS_TX 8444 and REPLAYED 1692, 8 below the flits and replays that the channel model saw on its lanes, and end b reads FLITS_RX 8 below the model. The retrain chains are gone (every retrain in the run is stamped once), and the cause of the difference is not found. Seeds 1, 2, 4 and 5 pass on this version, so the run passes at four of the five seeds 1 to 5. |
-| Mutant survivors M61, M65 and M66 | M65 (the ALIGNED mark set for one cycle at the start of a training) and M66 (a duplicate of a flit already read into the reorder output queue accepted again) survive their tests and need new ones. M61 drops the reset of a one-cycle delay flop of the width control that no output reads before it is loaded, and is not proved equivalent. `make mutants` reports a survivor recorded in the table without failing, as an expected failure. |
 | First WIDTH_REQ of a widening after a wake | `test_width_idle_coincide` and its long runs are expected failures. In the widening from x8 to x16 that follows the wake, the first WIDTH_REQ flit can start before the returning lanes end their first training sequence (one word slot early at end a as requester, and with no complete sequence at end b as responder in the coverage build of CI), where section 8.3 of the specification asks for a complete sequence first. The other width tests meet the rule, which the channel model checks in every width test. |
 | Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
 | Hold at the fast corner | `make synth` now times both corners. `make synth-u_replay_buf.4-64-4` misses hold at FF by 5.3 ps on the same macro data inputs, so `make synth` fails. The whole block has not been run through `make synth` on this version, so the setup figure of section 3 is that of the previous version. |
 | Formal | `make formal` runs five proofs and one bounded check. The FEC decoder proofs (single-symbol correction, syndrome table) are undecided after 900 s and are kept out of the target. The reorder buffer is checked to a depth of 10 cycles only, because its PDR proof did not finish in 11 minutes, so the release progress bound is not reached. The CRC proof covers 125 of 1,952 single-bit spans, with the full table compared against a bitwise CRC when the harness is built. The replay buffer rules (no overwrite of an unacknowledged entry, a selective resend names a live entry) and the clock-gate enables of the FEC, lane and sleep gates are not proved. See `doc/formal.rst`. |
-| Mutants M18, M36 and M48 | Waived: each change has no visible effect (M18 acts only in the first cycle after a clear, M36 changes the scrambler only during training words, which are sent unscrambled, and M48 drops the reset of a request type that is read only with its valid). None is proved. eqy fails M18 only on the peer_valid_q partition, because it starts from an arbitrary state, and a comparison from reset with PDR did not finish. Three waivers are above the limit of two. |
-| jj_tx_slot_rotate mutants | The rotator has no line that an operator of the mutant script applies to, so no row could be drawn for it. |
+| Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at DEPTH 256 and LANES 16 only. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
 | Short WAKE at 8 sequences | WAKE counts a fixed 8 sequences after both receivers report alignment, with no register field. TRAIN and RETRAIN keep 64 sequences. By reading, the first sequence end that an end counts can close a sequence already partly sent, so TRAIN and RETRAIN may send 63 whole sequences after alignment where section 5.5 of the specification asks for 64. The retrain test training_length passes, and TRAIN was not measured. |
 | Abandoned width change | A transmitter that abandons a change because every grant was lost leaves the far receiver armed until the next WIDTH_REQ or a retrain, and that receiver answers every IDLE_REQ with IDLE_NAK meanwhile. No test covers this case. |
 | Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
