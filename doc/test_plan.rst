@@ -380,7 +380,8 @@ The state of the table is listed below.
 Status                      Rows  Remark
 ==========================  ====  ================================================
 Killed                      59    Each by a test named in its row
-Waived, proved equivalent   2     M18 at DEPTH 256 and M61 at LANES 16
+Waived, proved equivalent   2     M18 at DEPTH 64, 128 and 256, and M61 at
+                                  LANES 4, 8 and 16
 Survived                    0
 Dropped                     12    Line gone or no build (10), and M36 and M48,
                                   whose waivers were never proved, replaced by

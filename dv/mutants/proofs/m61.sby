@@ -1,5 +1,7 @@
 [tasks]
-miter
+lanes4 miter
+lanes8 miter
+lanes16 miter
 context
 
 [options]
@@ -11,7 +13,9 @@ miter: smtbmc yices
 context: smtbmc yices
 
 [script]
-miter: read_slang --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
+lanes4: read_slang -G LANES=4 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
+lanes8: read_slang -G LANES=8 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
+lanes16: read_slang -G LANES=16 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
 miter: prep -top m61_miter
 context: read_slang --top tb_jj_power_mgr jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv m61_context.sv
 context: prep -top tb_jj_power_mgr
