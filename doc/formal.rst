@@ -466,4 +466,4 @@ They remain covered by the unit and top-level simulations only.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of
   linearity.
-- The datapath sleep gate beyond the sleep decision (section 3.8).
+- The datapath sleep gate beyond the sleep decision (section 3.9).

@@ -26,6 +26,7 @@ HEADER = [
     "# Rows stay once committed, later draws only add rows",
 ]
 CI_PREFIX = "# ci units:"
+WAIVER_LIMIT = 2
 
 # ============================================================================
 # Units and their tests
@@ -56,8 +57,10 @@ UNITS = {
     "jj_lane_rx": ("lane_rx", "dv/unit/lane_rx/test_jj_lane_rx.py::test_jj_lane_rx[16]"),
     "jj_fec_dec": ("jj_fec_dec", "dv/unit/jj_fec_dec/test_jj_fec_dec.py::test_jj_fec_dec"),
     "jj_rx_check": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
-    "jj_reorder_buf": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
-    "jj_reorder_queue": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256]"),
+    "jj_reorder_buf": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256] "
+                                 "dv/unit/rx_check/test_reorder_buf.py::test_reorder_buf[256]"),
+    "jj_reorder_queue": ("rx_check", "dv/unit/rx_check/test_rx_check.py::test_rx_check[256] "
+                                 "dv/unit/rx_check/test_reorder_buf.py::test_reorder_buf[256]"),
     "jj_rx_unpack": ("rx_unpack", "dv/unit/rx_unpack/test_rx_unpack.py::test_rx_unpack[4]"),
     "jj_power_mgr": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
     "jj_ctl_arb": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_idle.py::test_idle_nak"),
@@ -105,21 +108,33 @@ def swap_select(text):
     return [match.group(1) + match.group(4) + match.group(3) + match.group(2) + match.group(5)]
 
 
+def swap_arms(text, previous):
+    """Swap the arms of a select whose condition ends the line before."""
+    match = re.fullmatch(r"([^?:]+?)(\s:\s)([^?]+?)(;?)", text)
+    # A colon inside brackets is a part select, not a second select
+    if not previous.endswith("?") or not match or ":" in re.sub(r"\[[^\]]*\]", "", match.group(3)):
+        return []
+    if not (balanced(match.group(1)) and balanced(match.group(3))):
+        return []
+    return [match.group(3) + match.group(2) + match.group(1) + match.group(4)]
+
+
 def drop_reset(text, in_reset):
     match = re.fullmatch(r"(\S+)(\s*<=\s*)(.+);", text)
     return [f"{match.group(1)}{match.group(2)}{match.group(1)};"] if in_reset and match and match.group(3) != match.group(1) else []
 
 
 OPERATORS = [
-    ("eq_ne", lambda t, r: swap_at(t, r"(==|!=)", {"==": "!=", "!=": "=="})),
-    ("lt_le", lambda t, r: swap_at(t, COMPARE, {"<": "<=", ">": ">="})),
-    ("add_sub", lambda t, r: swap_at(t, BINARY, {"+": "-", "-": "+"})),
-    ("and_or", lambda t, r: swap_at(t, BITWISE, {"&": "|", "|": "&"})),
-    ("land_lor", lambda t, r: swap_at(t, r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
-    ("invert_cond", lambda t, r: invert_condition(t)),
-    ("const_flip", lambda t, r: swap_at(t, r"(1'b[01])", {"1'b0": "1'b1", "1'b1": "1'b0"})),
-    ("drop_reset", lambda t, r: drop_reset(t, r)),
-    ("swap_select", lambda t, r: swap_select(t)),
+    ("eq_ne", lambda t, r, p: swap_at(t, r"(==|!=)", {"==": "!=", "!=": "=="})),
+    ("lt_le", lambda t, r, p: swap_at(t, COMPARE, {"<": "<=", ">": ">="})),
+    ("add_sub", lambda t, r, p: swap_at(t, BINARY, {"+": "-", "-": "+"})),
+    ("and_or", lambda t, r, p: swap_at(t, BITWISE, {"&": "|", "|": "&"})),
+    ("land_lor", lambda t, r, p: swap_at(t, r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("invert_cond", lambda t, r, p: invert_condition(t)),
+    ("const_flip", lambda t, r, p: swap_at(t, r"(1'b[01])", {"1'b0": "1'b1", "1'b1": "1'b0"})),
+    ("drop_reset", lambda t, r, p: drop_reset(t, r)),
+    ("swap_select", lambda t, r, p: swap_select(t)),
+    ("swap_arms", lambda t, r, p: swap_arms(t, p)),
 ]
 
 # ============================================================================
@@ -169,7 +184,7 @@ def kind_of(code):
 
 def candidates(path):
     """(line number, code, kind, [(operator, new code)]) for each line an operator applies to."""
-    rows, in_reset, in_block = [], False, False
+    rows, in_reset, in_block, previous = [], False, False, ""
     for number, line in enumerate(path.read_text().splitlines(), 1):
         code = line.split("//")[0].strip()
         if "/*" in code:
@@ -177,6 +192,8 @@ def candidates(path):
         if in_block:
             in_block = "*/" not in code
             continue
+        # The select operators need the line before a continued select
+        before, previous = previous, code or previous
         if re.search(r"\bif \(.*\brst\b", code):
             in_reset = True
         elif re.search(r"\belse\b|\bend\b\s*$|always", code):
@@ -184,7 +201,8 @@ def candidates(path):
         condition = re.search(r"\bif \((.*)\)", code)
         if not code or SKIP.match(code) or (condition and not re.search(r"[a-z]", condition.group(1))):
             continue
-        variants = [(name, new) for name, apply in OPERATORS for new in apply(code, in_reset) if new != code]
+        variants = [(name, new) for name, apply in OPERATORS for new in apply(code, in_reset, before)
+                    if new != code]
         if variants:
             rows.append((number, code, kind_of(code), variants))
     return rows
@@ -371,16 +389,99 @@ def run(args):
         known = row["status"] == "survived"
         if outcome == "survived" and known:
             print(f"{row['id']} survived, a known issue of the table")
+        # A waiver stands only while its proof passes on this version
+        if outcome == "survived" and waived:
+            proved, lines = prove_row(row, args.timeout)
+            print("\n".join(lines), flush=True)
+            if not proved:
+                failed.append(row["id"])
         # A row whose line is gone leaves the table, and a later draw adds rows
         if outcome != "killed" and not outcome.startswith("dropped") and not (outcome == "survived" and
                                                                              (waived or known)):
             failed.append(row["id"])
         if not args.ci and not (outcome == "survived" and waived):
             row["status"] = "dropped: does not build" if outcome == "build error" else outcome
+    waivers = [row["id"] for row in rows if row["status"].startswith("waived")]
+    if len(waivers) > WAIVER_LIMIT:
+        print(f"{len(waivers)} waived rows, above the limit of {WAIVER_LIMIT}: {' '.join(waivers)}")
+        failed += [name for name in waivers if name not in failed]
     if not args.ci:
         write_table(rows, ci_units)
     print(f"{len(selected)} mutants in {time.monotonic() - started:.0f} s, not killed: {' '.join(failed) or 'none'}")
     return 1 if args.ci and failed else 0
+
+
+# ============================================================================
+# Equivalence proofs
+# ============================================================================
+# A waived row needs a proof that its mutant is equivalent to the clean RTL.
+# dv/mutants/proofs/<id>.sby names its files with {root} for the repository,
+# {proof} for the proof folder and {mutant} for the mutated file, whose
+# module gets the suffix _mutant so that a miter can hold both copies.
+
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
+
+
+def sby_tasks(text):
+    """Task names of a .sby file, or one unnamed task."""
+    match = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    return [line.split()[0] for line in match.group(1).splitlines() if line.strip()] if match else [None]
+
+
+def prove_row(row, timeout):
+    """Run the proof of one row. Returns (proved, report lines)."""
+    template = PROOFS / f"{row['id'].lower()}.sby"
+    if not template.exists():
+        return False, [f"{row['id']}: no proof file {template.relative_to(ROOT)}"]
+    work = WORK / f"{row['id']}-proof"
+    shutil.rmtree(work, ignore_errors=True)
+    copy = work / "copy"
+    (copy / row["file"]).parent.mkdir(parents=True)
+    shutil.copy2(ROOT / row["file"], copy / row["file"])
+    problem = apply(dict(row), copy)
+    if problem:
+        return False, [f"{row['id']}: {problem}"]
+    module = Path(row["file"]).stem
+    text = (copy / row["file"]).read_text()
+    mutant = work / "mutant.sv"
+    mutant.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_mutant", text, flags=re.M))
+    sby = work / template.name
+    sby.write_text(template.read_text().replace("{root}", str(ROOT)).replace("{proof}", str(PROOFS))
+                   .replace("{mutant}", str(mutant)))
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    process = subprocess.Popen(["sby", "-f", "--prefix", str(work / "sby"), str(sby)], cwd=work, env=env,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        (work / "sby.log").write_text(output)
+        return False, [f"{row['id']}: time-out after {timeout} s"]
+    (work / "sby.log").write_text(output)
+
+    # Every task must end in PASS, and a missing or other status fails
+    lines = []
+    proved = process.returncode == 0
+    for task in sby_tasks(template.read_text()):
+        folder = work / (f"sby_{task}" if task else "sby")
+        status = (folder / "status").read_text().split()[0] if (folder / "status").exists() else "no status"
+        lines.append(f"{row['id']} {task or 'proof'}: {status}")
+        proved = proved and status == "PASS"
+    lines.append(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
+    return proved, lines
+
+
+def prove(args):
+    rows, _ = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None:
+        print(f"{args.id}: no such row")
+        return 1
+    proved, lines = prove_row(row, args.timeout)
+    print("\n".join(lines))
+    return 0 if proved else 1
 
 
 def main():
@@ -396,11 +497,16 @@ def main():
     run_parser.add_argument("-j", "--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("ids", nargs="*")
+    prove_parser = commands.add_parser("prove", help="prove a waived row equivalent from reset")
+    prove_parser.add_argument("--timeout", type=int, default=1800)
+    prove_parser.add_argument("id")
     args = parser.parse_args()
     WORK.mkdir(parents=True, exist_ok=True)
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove(args)
     return run(args)
 
 
