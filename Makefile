@@ -38,7 +38,7 @@ elab-%:
 	BUILD_DIR=$(BUILD_DIR) scripts/elab.sh $*
 
 test:
-	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m "not long" --junitxml=$(BUILD_DIR)/pytest.xml dv
+	JJ_RUN_SET=test JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m "not long" --junitxml=$(BUILD_DIR)/pytest.xml dv
 
 # One-line RTL faults of the units that have joined
 mutants:
@@ -77,16 +77,18 @@ endif
 
 # Longer top-level runs, outside CI
 long:
-	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m long dv/top
+	JJ_RUN_SET=long JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 -m pytest -n $(JOBS) -m long dv/top
 
 # Merge and report the coverage of runs made with JJ_COVERAGE=1, for
 # example JJ_COVERAGE=1 make test long. With COVERAGE_ENFORCE=0 a unit
-# under its target is reported without failing the target.
+# under its target is reported without failing the target. COVERAGE_RUNS
+# picks the runs merged, from test, long and other (runs outside make).
 COVERAGE_ENFORCE ?= 1
+COVERAGE_RUNS    ?= test,long,other
 
 coverage:
 	python3 scripts/coverage.py --build $(BUILD_DIR)/sim --out $(BUILD_DIR)/coverage \
-	  $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
+	  --runs $(COVERAGE_RUNS) $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
 
 # Latency, goodput, width-change, power and idle figures
 measure:

@@ -94,13 +94,18 @@ A bin whose internal signal is not found in the build cannot be hit, and the rep
 
 Coverage is collected by the ordinary test targets with ``JJ_COVERAGE=1`` in the environment, and ``make coverage`` only merges and reports. A coverage build adds ``--coverage-line --coverage-user`` to the Verilator arguments, and every run writes its own ``coverage-*.dat`` and, at the top level, ``functional-*.json`` into its build folder. The two-end testbench is built into a folder of its own with the suffix ``-cov``, so a coverage build never replaces an ordinary one.
 
+``make test`` and ``make long`` write into the same build folder, and each names its files with the prefix ``make_test-`` or ``make_long-``. A run started outside these targets, for example a single pytest item, has no prefix and counts as another run. ``make coverage`` merges the runs of all three kinds that it finds, so the runs of ``make test`` and ``make long`` are merged whenever both were made with coverage into the same build folder. ``COVERAGE_RUNS`` picks the kinds (``test``, ``long`` and ``other``), and the report gives the number of files of each kind that it merged.
+
 .. code-block:: sh
 
    JJ_COVERAGE=1 make test long
-   make coverage                      # fails below target
-   make coverage COVERAGE_ENFORCE=0   # reports the target, never fails on it
+   make coverage                                        # fails below target
+   make coverage COVERAGE_ENFORCE=0                     # reports the target, never fails on it
+   make coverage COVERAGE_RUNS=test COVERAGE_ENFORCE=0  # the runs of make test alone
 
-``make coverage`` merges every coverage file under ``build/sim`` with ``verilator_coverage`` and writes ``build/coverage/report.txt``, ``summary.json``, ``tables.rst`` (the tables of sections 3 to 5) and ``merged.dat``. It fails when no coverage file is found, when a line of the merged file cannot be parsed, when a design file belongs to no unit, when no functional record is found, and, unless ``COVERAGE_ENFORCE=0``, when a unit is under its target. Coverage files of earlier runs stay in the build folders, so the build folder must be removed before a clean measurement.
+CI runs ``make test`` with coverage and no ``make long``, so its figures come from the runs of ``make test`` alone.
+
+``make coverage`` merges the chosen coverage files under ``build/sim`` with ``verilator_coverage`` and writes ``build/coverage/report.txt``, ``summary.json``, ``tables.rst`` (the tables of sections 3 to 5) and ``merged.dat``. It fails when no coverage file is found, when a line of the merged file cannot be parsed, when a design file belongs to no unit, when no functional record is found, and, unless ``COVERAGE_ENFORCE=0``, when a unit is under its target. Coverage files of earlier runs stay in the build folders, so the build folder must be removed before a clean measurement.
 
 The cost of coverage was measured on three top-level tests of the default build and two unit testbenches, each run once without coverage and once with it (and, at the top level, with the functional collector). The times are the real time of the simulation as cocotb reports it, on the shared machine at a load average near 30.
 

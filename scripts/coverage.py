@@ -53,8 +53,30 @@ class CoverageError(Exception):
 # ============================================================================
 
 
-def find_files(build, pattern):
-    return sorted(path for path in build.rglob(pattern) if path.is_file())
+RUN_SETS = ("test", "long", "other")
+RUN_SET = re.compile(r"^(?:coverage|functional)-make_(test|long)-")
+
+
+def run_set(path):
+    """make test, make long or other, from the prefix that the runners give the file."""
+    match = RUN_SET.match(path.name)
+    return match.group(1) if match else "other"
+
+
+def find_files(build, pattern, runs=RUN_SETS):
+    return sorted(path for path in build.rglob(pattern) if path.is_file() and run_set(path) in runs)
+
+
+def count_sets(files):
+    counts = dict.fromkeys(RUN_SETS, 0)
+    for path in files:
+        counts[run_set(path)] += 1
+    return counts
+
+
+def describe_sets(counts):
+    names = {"test": "make test", "long": "make long", "other": "other runs"}
+    return ", ".join(f"{counts[name]} of {names[name]}" for name in RUN_SETS if counts[name])
 
 
 def merge(files, out):
@@ -271,9 +293,11 @@ def percent(hit, total):
 def report(args):
     build = ROOT / args.build
     out = ROOT / args.out
-    dat_files = find_files(build, "coverage*.dat")
+    dat_files = find_files(build, "coverage*.dat", args.runs)
     if not dat_files:
-        raise CoverageError(f"no coverage data under {args.build}, run the tests with JJ_COVERAGE=1 first")
+        raise CoverageError(f"no coverage data of {', '.join(args.runs)} under {args.build}, "
+                            "run the tests with JJ_COVERAGE=1 first")
+    dat_sets = count_sets(dat_files)
     merged = out / "merged.dat"
     merge(dat_files, merged)
     points = parse_points(merged)
@@ -306,7 +330,7 @@ def report(args):
              ("lines", "lines_hit", "branches", "branches_hit", "waived")}
     rows = [(name, units[name]) for name in UNITS if name in units] + [("Whole design", whole)]
     under = []
-    text = [f"Code coverage from {len(dat_files)} runs under {args.build}", ""]
+    text = [f"Code coverage from {len(dat_files)} runs under {args.build} ({describe_sets(dat_sets)})", ""]
     text.append(f"{'Unit':<24} {'Lines':>13} {'Line %':>7} {'Branches':>13} {'Branch %':>8}  Target")
     for name, unit in rows:
         line_pct = percent(unit["lines_hit"], unit["lines"])
@@ -326,14 +350,16 @@ def report(args):
             text.append(f"reason entry matched by no uncovered item: {entry['file']}:{entry['line']}")
 
     # Functional bins
-    json_files = find_files(build, "functional-*.json")
-    summary = {"runs": len(dat_files), "units": dict(units), "whole": whole, "under_target": under,
-               "misses": [list(miss) for miss in misses], "functional_runs": len(json_files)}
+    json_files = find_files(build, "functional-*.json", args.runs)
+    json_sets = count_sets(json_files)
+    summary = {"runs": len(dat_files), "run_sets": dat_sets, "units": dict(units), "whole": whole,
+               "under_target": under, "misses": [list(miss) for miss in misses],
+               "functional_runs": len(json_files), "functional_run_sets": json_sets}
     if json_files:
         bins, unmonitored, lanes = functional(json_files)
         missed = [name for name, count in bins.items() if not count]
-        text += ["", f"Functional bins from {len(json_files)} top-level runs at LANES {lanes}: "
-                 f"{len(bins) - len(missed)} of {len(bins)} hit"]
+        text += ["", f"Functional bins from {len(json_files)} top-level runs ({describe_sets(json_sets)}) "
+                 f"at LANES {lanes}: {len(bins) - len(missed)} of {len(bins)} hit"]
         for name in sorted(bins):
             text.append(f"  {name:<48} {bins[name]:>10}" + ("  MISS" if not bins[name] else ""))
         for path in unmonitored:
@@ -367,7 +393,13 @@ def main():
     parser.add_argument("--out", default="build/coverage", help="folder for the merged data and the report")
     parser.add_argument("--report-only", dest="enforce", action="store_false",
                         help="report targets that are not met without failing")
+    parser.add_argument("--runs", default=",".join(RUN_SETS),
+                        help="runs to merge, from test, long and other (runs outside make)")
     args = parser.parse_args()
+    args.runs = [name.strip() for name in args.runs.split(",") if name.strip()]
+    unknown = [name for name in args.runs if name not in RUN_SETS]
+    if unknown or not args.runs:
+        parser.error(f"--runs takes test, long and other, not {','.join(unknown) or 'nothing'}")
     try:
         return report(args)
     except CoverageError as error:

@@ -26,7 +26,13 @@ def coverage_plusargs(name):
     if not coverage_on():
         return []
     safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in name)
-    return [f"+verilator+coverage+file+coverage-{safe}.dat"]
+    return [f"+verilator+coverage+file+coverage-{run_set()}{safe}.dat"]
+
+
+def run_set():
+    """Prefix that names the make target of a run, so make coverage can tell them apart."""
+    name = os.environ.get("JJ_RUN_SET", "")
+    return f"make_{name}-" if name in ("test", "long") else ""
 
 
 class SimulationFailed(Exception):

@@ -40,6 +40,12 @@ def coverage_on():
     return os.environ.get("JJ_COVERAGE", "0") not in ("", "0")
 
 
+def run_set():
+    """Prefix that names the make target of a run, so make coverage can tell them apart."""
+    name = os.environ.get("JJ_RUN_SET", "")
+    return f"make_{name}-" if name in ("test", "long") else ""
+
+
 def build_name(lanes, depth_a, depth_b, classes):
     name = f"{lanes}-{depth_a}-{depth_b}-{classes}"
     return f"{name}-cov" if coverage_on() else name
@@ -112,8 +118,9 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
     plusargs = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     if coverage_on():
         safe = "".join(char if char.isalnum() or char in "-_." else "_" for char in f"{module}-{testcase}{tag}-{seed}")
-        plusargs.append(f"+verilator+coverage+file+coverage-{safe}.dat")
-        env["JJ_COVER_FILE"] = str(folder / f"functional-{safe}.json")
+        prefix = run_set()
+        plusargs.append(f"+verilator+coverage+file+coverage-{prefix}{safe}.dat")
+        env["JJ_COVER_FILE"] = str(folder / f"functional-{prefix}{safe}.json")
     try:
         results = simulator.test(
             test_module=module,
