@@ -276,6 +276,21 @@ class WireFlit:
     def corrupted(self):
         return self.error != 0
 
+    @property
+    def received_header(self):
+        """Header that the far receiver trusts, or None for a lost flit.
+
+        A flit whose error vector the decoder neither corrects nor catches
+        arrives with another header, as a rewritten one does.
+        """
+        if not self.corrupted:
+            return self.header
+        if self.outcome.uncorrectable or self.outcome.crc_fail:
+            return None
+        if self.outcome.residual:
+            return header_fields(self.flit ^ self.error)
+        return self.header
+
 
 @dataclass
 class ErrorPlan:
@@ -288,7 +303,10 @@ class ErrorPlan:
     to an error vector in flit coordinates, and forced_seq maps the SEQ of a
     data flit to how many of its transmissions are made uncorrectable.
     forced_header, when set, is called with the 32-bit header of every
-    flit and makes the flit uncorrectable when it returns true.
+    flit and makes the flit uncorrectable when it returns true. rewrite,
+    when set, is called with the header of every flit that no other entry
+    has chosen, and a header that it returns replaces the sent one with the
+    CRC and parity made good, as if the far end had sent it.
     """
 
     symbol_prob: float = 0.0
@@ -299,15 +317,46 @@ class ErrorPlan:
     forced_seq: dict = field(default_factory=dict)
     enabled: bool = True
     forced_header: object = None
+    rewrite: object = None
 
     def active(self):
         return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
-                                 or self.forced_seq)
+                                 or self.forced_seq or self.rewrite)
 
 
 # Two symbol errors in codeword 0 (bytes 8 and 10) with syndromes that do not
 # resolve to a position, so the flit is always uncorrectable
 UNCORRECTABLE = (0x01 << 64) | (0x02 << 80)
+
+
+def header_rewrite(old, new):
+    """Error vector that turns header old into new and keeps the flit sealed.
+
+    The CRC and the parity are affine in the flit bits, so the change of
+    each depends on the change of the header alone.
+    """
+    change = bytearray(FLIT_BYTES)
+    change[0:4] = (old ^ new).to_bytes(4, "little")
+    crc_change = crc64(bytes(change[:CRC_SPAN])) ^ crc64(bytes(CRC_SPAN))
+    change[CRC_SPAN:CRC_SPAN + 8] = crc_change.to_bytes(8, "little")
+    change[252:256] = rs_parity(change)
+    return int.from_bytes(change, "little")
+
+
+def rs_parity(raw):
+    """Parity bytes 252 to 255 of bytes 0 to 251, from c(1) = c(2) = 0.
+
+    With the parity at zero, S0 and S1 give d1 and d2, and the parity
+    symbols p1 (x^1) and p0 (x^0) solve p1 + p0 = d1 and 2 p1 + p0 = d2.
+    """
+    raw = bytearray(raw)
+    raw[252:256] = bytes(4)
+    out = bytearray(4)
+    for codeword in (0, 1):
+        d1, d2 = syndromes(raw, codeword)
+        p1 = GF_EXP[(GF_LOG[d1 ^ d2] - GF_LOG[3]) % 255] if d1 ^ d2 else 0
+        out[codeword], out[2 + codeword] = p1, d1 ^ p1
+    return bytes(out)
 
 
 def symbol_errors(rng, codewords=(0, 1)):
@@ -426,6 +475,10 @@ class WireTap:
             return UNCORRECTABLE
         if plan.forced_header is not None and plan.forced_header(header):
             return UNCORRECTABLE
+        if plan.rewrite is not None:
+            new = plan.rewrite(header)
+            if new is not None and new != header:
+                return header_rewrite(header, new)
         error = 0
         rng = self.rng
         if plan.symbol_prob and rng.random() < plan.symbol_prob:

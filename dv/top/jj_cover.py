@@ -106,19 +106,22 @@ class Collector:
         far = self.direction[self.env.far(name)]
 
         def heard(record):
-            header = record.header
-            kind = message_name(header["msg"])
+            kind = message_name(record.header["msg"])
             lost = is_lost(record)
             if kind:
                 self.hit(f"header.sent.{kind}")
-                if not lost:
-                    self.hit(f"header.received.{kind}")
             self._width(state, record, kind, lost, self.env.directions[name].tap.switches)
             self._idle_cross(kind)
-            if header["data"]:
+            if record.header["data"]:
                 self._data(state, record, lost)
             if lost:
                 return
+
+            # The channel can hand over another header than the one sent
+            header = record.received_header
+            kind = message_name(header["msg"])
+            if kind:
+                self.hit(f"header.received.{kind}")
             if self._wrapped(state, "ack", header["ack"], 1024):
                 self.hit("header.ack_wrap")
             msg = header["msg"]
