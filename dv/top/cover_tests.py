@@ -5,6 +5,8 @@
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from jj_channel import CODE_OF_WIDTH
+from jj_link_model import encode_retry
 from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, LinkEnv
 from link_power import ALLOWED_WIDTH, CMD_RETRAIN_REQ, INT_RETRAIN, PowerEnv, power_link_up
 from link_tests import link_up
@@ -55,6 +57,26 @@ async def width_every_step(dut):
     await finish_width(env, ALLOWED_WIDTH)
 
 
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def width_via_x2(dut):
+    """Both ends narrow to x2 under light traffic, then end a widens to x4 and end b to LANES."""
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await power_link_up(env)
+    steps = {"a": [2, 4], "b": [2, env.lanes]}
+    done = {"flag": False}
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done["flag"]))
+    for index in range(2):
+        for name in "ab":
+            await change(env, name, steps[name][index])
+        env.check()
+    done["flag"] = True
+    await traffic
+    for name in "ab":
+        history = [switch["width"] for switch in env.directions[name].tap.switches]
+        assert history == steps[name], f"end {name}: widths {history}, expected {steps[name]}"
+    await finish_width(env, ALLOWED_WIDTH)
+
+
 # ============================================================================
 # Retry
 # ============================================================================
@@ -73,6 +95,176 @@ async def three_holes(dut):
     assert not env.plans["a"].forced_seq, f"losses not applied: {env.plans['a'].forced_seq}"
     await env.check_counters()
     await env.check_interrupts(INT_LINK_UP | INT_ERRORS)
+    env.finish()
+
+
+# ============================================================================
+# Headers a Juja-DLL end never sends
+# ============================================================================
+
+MSG_MASK = 0x7FF
+MSG_CREDIT = 0x400
+CTL_TYPE_SHIFT = 5
+CTL_WIDTH_REQ = 2
+CTL_WIDTH_GRANT = 3
+CTL_WIDTH_SWITCH = 4
+DATA_BIT = 1 << 31
+SEQ_SHIFT = 21
+SEQ_MASK = 0x3FF
+INT_PROTOCOL = 1 << 8
+INT_GO_BACK = 1 << 11
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def nop_received(dut):
+    """The channel turns CREDIT headers of data and null flits into NOP in both directions, and the receivers ignore them."""
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await link_up(env)
+    target = 6
+    rewritten = {name: {"data": 0, "null": 0} for name in "ab"}
+
+    def to_nop(name):
+        counts = rewritten[name]
+
+        def rewrite(header):
+            kind = "data" if header & DATA_BIT else "null"
+            if not header & MSG_CREDIT or counts[kind] >= target:
+                return None
+            counts[kind] += 1
+            return header & ~MSG_MASK
+        return rewrite
+
+    for name in "ab":
+        env.plans[name].rewrite = to_nop(name)
+    done = {"flag": False}
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done["flag"], gap=(10, 60)))
+    start = env.cycle
+    while any(count < target for counts in rewritten.values() for count in counts.values()):
+        assert env.cycle - start < 40000, f"headers rewritten to NOP: {rewritten}"
+        await env.cycles(100)
+    done["flag"] = True
+    await traffic
+    env.offer("a", 100)
+    env.offer("b", 100)
+    await env.drain(limit=100000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_interrupts(INT_LINK_UP)
+    await env.check_credits_quiescent()
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def data_beyond_window(dut):
+    """The channel turns two null flits from end a into data flits DEPTH and more beyond end b's window.
+
+    End b discards them, counts them in FLITS_RX, raises PROTOCOL and asks
+    for a go-back, after which every packet still arrives once.
+    """
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await link_up(env)
+    depth = env.depth["b"]
+    offsets = [depth, depth + (512 - depth) // 2]
+    rewritten = []
+    armed = {"flag": False}
+    go_backs = {"count": 0}
+
+    def beyond(header):
+        if header & DATA_BIT or len(rewritten) >= len(offsets) or not armed["flag"]:
+            return None
+        seq = (((header >> SEQ_SHIFT) + offsets[len(rewritten)]) & SEQ_MASK)
+        rewritten.append(seq)
+        armed["flag"] = False
+        return (header & ~(SEQ_MASK << SEQ_SHIFT)) | DATA_BIT | (seq << SEQ_SHIFT)
+
+    def heard(record):
+        header = record.received_header
+        if header is not None and header["msg"] == encode_retry(1):
+            go_backs["count"] += 1
+
+    env.plans["a"].rewrite = beyond
+    env.directions["b"].tap.listeners.append(heard)
+    done = {"flag": False}
+    traffic = cocotb.start_soon(light_traffic(env, "ab", lambda: done["flag"], gap=(10, 60)))
+    for index in range(len(offsets)):
+        await env.cycles(1500)
+        armed["flag"] = True
+        start = env.cycle
+        while len(rewritten) <= index:
+            assert env.cycle - start < 20000, "no null flit from end a to rewrite"
+            await env.cycles(20)
+    done["flag"] = True
+    await traffic
+    env.offer("a", 100)
+    env.offer("b", 100)
+    await env.drain(limit=100000)
+    await env.settle()
+
+    # The channel model sent null flits, so end b counts two data flits more
+    flits_rx = await env.ends["b"].read("FLITS_RX")
+    expected = env.checkers["a"].rx.flits_rx + len(offsets)
+    assert flits_rx == expected, f"end b: FLITS_RX {flits_rx}, expected {expected} with the rewritten flits"
+    await env.check_counters(skip=(("b", "FLITS_RX"),))
+    assert go_backs["count"] >= len(offsets), f"{go_backs['count']} go-back requests from end b for {rewritten}"
+    status = {name: await env.ends[name].read("INT_STATUS") for name in "ab"}
+    assert status["b"] & INT_PROTOCOL, f"end b: no PROTOCOL interrupt, INT_STATUS {status['b']:#06x}"
+    assert status["a"] & INT_GO_BACK, f"end a: no GO_BACK interrupt, INT_STATUS {status['a']:#06x}"
+    for name in "ab":
+        await env.ends[name].write("INT_STATUS", INT_PROTOCOL | INT_GO_BACK)
+    await env.check_interrupts(INT_LINK_UP)
+    await env.check_credits_quiescent()
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_req_current(dut):
+    """The channel turns one CREDIT header from end a into WIDTH_REQ for the width in use.
+
+    End b grants it without a change, and no countdown or switch follows
+    in either direction.
+    """
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
+    await link_up(env)
+    request = (CTL_WIDTH_REQ << CTL_TYPE_SHIFT) | CODE_OF_WIDTH[env.lanes]
+    grant = (CTL_WIDTH_GRANT << CTL_TYPE_SHIFT) | CODE_OF_WIDTH[env.lanes]
+    rewritten = []
+    heard = {"grant": 0, "switch": 0}
+
+    def to_request(header):
+        if rewritten or not header & MSG_CREDIT:
+            return None
+        rewritten.append(header)
+        return (header & ~MSG_MASK) | request
+
+    def listen(record):
+        header = record.received_header
+        if header is None or header["msg"] & 0x600:
+            return
+        kind = header["msg"] >> CTL_TYPE_SHIFT
+        if header["msg"] == grant:
+            heard["grant"] += 1
+        elif kind == CTL_WIDTH_SWITCH:
+            heard["switch"] += 1
+
+    for name in "ab":
+        env.directions[name].tap.listeners.append(listen)
+    env.plans["a"].rewrite = to_request
+    env.offer("a", 200)
+    env.offer("b", 200)
+    start = env.cycle
+    while not rewritten:
+        assert env.cycle - start < 5000, "no CREDIT header from end a to rewrite"
+        await env.cycles(20)
+    await env.drain(limit=100000)
+    await env.settle()
+    assert heard["grant"] == 1, f"{heard['grant']} WIDTH_GRANT for one WIDTH_REQ of the width in use"
+    assert not heard["switch"], f"{heard['switch']} WIDTH_SWITCH headers after a request for the width in use"
+    for name in "ab":
+        status = await env.ends[name].read("LINK_STATUS")
+        widths = ((status >> 4) & 7, (status >> 8) & 7)
+        assert widths == (CODE_OF_WIDTH[env.lanes],) * 2, f"end {name}: TX and RX width codes {widths}"
+    await env.check_counters()
+    await env.check_interrupts(INT_LINK_UP)
     env.finish()
 
 
@@ -101,6 +293,44 @@ async def retrain_request(dut):
         retrains = await env.ends[name].read("RETRAINS")
         assert retrains == 1, f"end {name}: RETRAINS {retrains} after one RETRAIN_REQ"
     await env.check_counters()
+    await env.check_interrupts(INT_LINK_UP | INT_RETRAIN | INT_ERRORS)
+    env.finish()
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retrain_in_init(dut):
+    """A receive lane of end b drops while both ends are in INIT, so the retrain returns to INIT and then to ACTIVE.
+
+    The lane drops when end a's second wire flit after training is on the
+    channel. End b cannot have left INIT then, because an INIT_DONE from
+    end a comes only after the CREDIT headers of its first CLASSES flits.
+    """
+    env = LinkEnv(dut, exact_beats=False)
+    flits = {name: 0 for name in "ab"}
+    dropped = {"cycle": None}
+
+    def counter(name):
+        def heard(record):
+            flits[name] += 1
+            if name == "a" and flits["a"] == 2 and flits["b"] and dropped["cycle"] is None:
+                dropped["cycle"] = env.cycle
+                env.directions["a"].lane_down(1, 200)
+        return heard
+
+    for name in "ab":
+        env.directions[name].tap.listeners.append(counter(name))
+    await env.start()
+    await env.wait_active(limit=80000)
+    assert dropped["cycle"] is not None, f"no lane drop in INIT, wire flits {flits}"
+    env.offer("a", 100)
+    env.offer("b", 100)
+    await env.drain(limit=100000, quiet=20000)
+    await env.settle()
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] == 1, f"end {name}: RETRAINS {counters['RETRAINS']} after one lane drop in INIT"
+        assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down after a lane drop in INIT"
+        assert env.boards[name].lost == 0
     await env.check_interrupts(INT_LINK_UP | INT_RETRAIN | INT_ERRORS)
     env.finish()
 

@@ -16,7 +16,7 @@ def run(testcase, build=None, **env):
                    extra_env={key: str(value) for key, value in env.items()})
 
 
-# The narrower builds are compiled for make long only, to keep CI short
+# Every ordered pair at LANES 8 and 4 runs in make long only, to keep CI short
 @pytest.mark.parametrize("build", [
     pytest.param(DEFAULT, id="16"),
     pytest.param(BUILD_8, id="8", marks=pytest.mark.long),
@@ -26,12 +26,33 @@ def test_width_every_step(build):
     run("width_every_step", build)
 
 
+# The pairs with x2 at LANES 8, which no other test of make test takes
+def test_width_via_x2():
+    run("width_via_x2", BUILD_8)
+
+
 def test_three_holes():
     run("three_holes")
 
 
+def test_nop_received():
+    run("nop_received")
+
+
+def test_data_beyond_window():
+    run("data_beyond_window")
+
+
+def test_width_req_current():
+    run("width_req_current")
+
+
 def test_retrain_request():
     run("retrain_request")
+
+
+def test_retrain_in_init():
+    run("retrain_in_init")
 
 
 def test_sw_width_out_of_range():
