@@ -14,6 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 REASONS = ROOT / "scripts" / "coverage_reasons.tsv"
+REASON_CLASSES = {"unreachable": "Unreachable: ", "untested": "Reachable, not yet tested: ",
+                  "unrecorded": "Reachable, runs without a recorded hit: "}
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -194,8 +196,9 @@ def unit_of(path):
 def read_reasons():
     """File, line, text of the line, class and reason, tab separated.
 
-    The class is unreachable (a waiver) or untested (a note on a reachable
-    item). Neither removes the item from the figures.
+    The class is unreachable (a waiver), untested (a note on a reachable
+    item) or unrecorded (a reachable item that runs without a recorded hit).
+    None removes the item from the figures.
     """
     reasons = []
     if not REASONS.exists():
@@ -204,7 +207,7 @@ def read_reasons():
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 5 or fields[3] not in ("unreachable", "untested") or not fields[4].strip():
+        if len(fields) != 5 or fields[3] not in REASON_CLASSES or not fields[4].strip():
             raise CoverageError(f"{REASONS.name}:{number}: expected file, line, text, class and reason")
         reasons.append({"file": fields[0], "line": int(fields[1]), "text": fields[2].strip(), "class": fields[3],
                         "reason": fields[4].strip(), "used": False})
@@ -224,9 +227,7 @@ def reason_for(reasons, path, line):
     for entry in reasons:
         if entry["file"] == path and entry["text"] == text:
             entry["used"] = True
-            if entry["class"] == "unreachable":
-                return True, "Unreachable: " + entry["reason"]
-            return False, "Reachable, not yet tested: " + entry["reason"]
+            return entry["class"] == "unreachable", REASON_CLASSES[entry["class"]] + entry["reason"]
     return False, "Reachable, not yet tested"
 
 
