@@ -44,7 +44,7 @@ The target is at least 90 % of lines and at least 90 % of branches in every unit
 1.2 Functional coverage
 -----------------------
 
-Functional coverage is a set of bins counted by a collector in the two-end testbench (``dv/top/jj_cover.py``). The collector listens to the wire flits that the channel model rebuilds in both directions, to the stream and credit ports, to the packets offered to the scoreboard and to a few internal signals of each end. It only reads, so the stimulus and the checks of a test are the same with and without it. A wire flit counts as received when the channel left it clean or the FEC corrected it. The bins are listed in the table below.
+Functional coverage is a set of bins counted by a collector in the two-end testbench (``dv/top/jj_cover.py``). The collector listens to the wire flits that the channel model rebuilds in both directions, to the stream and credit ports, to the packets offered to the scoreboard and to a few internal signals of each end. It only reads, so the stimulus and the checks of a test are the same with and without it. A wire flit counts as received when the channel left it clean or the FEC corrected it. The channel model can also replace a header and make the CRC and the parity good again, as a far end that sent that header would, and the received bins then count the header that the far end takes in. The bins are listed in the table below.
 
 ============================================  ===================================================================
 Bin                                           Hit when
@@ -302,7 +302,7 @@ x8_to_x2                               make long by test_width_every_step[8].
 
 A NOP header is never sent by a Juja-DLL end, but the specification defines it and requires a receiver to ignore it, so a far end of another make may send one. ``test_nop_received`` has the channel model turn six CREDIT headers of data flits and six of null flits in each direction into NOP, with the CRC and the parity made good, so that each receiver trusts the NOP header. The packets are all delivered, the counters match the channel model, no interrupt other than LINK_UP is raised, and the credits settle as after any run. ``header.sent.NOP`` counts the headers as their transmitter sent them, so it stays at zero.
 
-A Juja-DLL far end never sends a data flit at or beyond DEPTH from R. It sends only below U plus its window, U is never above R, and the window is at most the receiver's DEPTH (Interface Specification, sections 7.1 to 7.3). Lost ACKs and lost or resent flits only hold U further back, a stall of rx_tready holds R and thereby U, and a link-down clears both ends before either sends a data flit again. The receiver is held cleared from its own link-down until INIT, and the far end must take its link down before the training completes. A data flit beyond the window therefore reaches the receive ports only from a far end that breaks its window or through a channel error that passes the CRC. ``test_data_beyond_window`` has the channel model turn two null flits from end a into data flits DEPTH and DEPTH plus 128 above their SEQ. End b counts both in FLITS_RX, raises PROTOCOL, sends a go-back, and every packet still arrives once, as sections 7.3 and 11.5 of the specification require.
+A Juja-DLL far end never sends a data flit at or beyond DEPTH from R. It sends only below U plus its window, U is never above R, and the window is at most the receiver's DEPTH (Interface Specification, sections 7.1 to 7.3). Lost ACKs and lost or resent flits only hold U further back, a stall of rx_tready holds R and thereby U, and a link-down clears both ends before either sends a data flit again. The receiver is held cleared from its own link-down until INIT, and the far end must take its link down before the training completes. A data flit beyond the window therefore reaches the receive ports only from a far end that breaks its window, through a channel error that passes the CRC, or, between ends of different DEPTH, through a training word whose DEPTH and CHECK fields are corrupted so that it still checks. ``test_data_beyond_window`` has the channel model turn two null flits from end a into data flits DEPTH and DEPTH plus 128 above their SEQ. End b counts both in FLITS_RX, raises PROTOCOL, sends a go-back, and every packet still arrives once, as sections 7.3 and 11.5 of the specification require.
 
 The overflow of the reorder buffer is unreachable by design, from any port sequence. The RX checker passes a flit to the buffer only when its distance from the buffer's release sequence is below DEPTH, and the buffer writes it in the next cycle. Both units run on the same clock, reset and link-down, and the checker reads the release sequence from the buffer itself. In that one cycle the release sequence can only advance, and it cannot pass the flit, which is neither stored nor released before its write, so the distance at the write is still below DEPTH. The buffer raises overflow only for a write at DEPTH or more.
 

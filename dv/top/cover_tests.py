@@ -113,11 +113,15 @@ SEQ_SHIFT = 21
 SEQ_MASK = 0x3FF
 INT_PROTOCOL = 1 << 8
 INT_GO_BACK = 1 << 11
+GO_BACK_REQ_ADDR = 0x234
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def nop_received(dut):
-    """The channel turns CREDIT headers of data and null flits into NOP in both directions, and the receivers ignore them."""
+    """The channel turns CREDIT headers of data and null flits into NOP in both directions.
+
+    NOP is never sent by a Juja-DLL end, and a receiver ignores it.
+    """
     env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64])
     await link_up(env)
     target = 6
@@ -205,13 +209,17 @@ async def data_beyond_window(dut):
     expected = env.checkers["a"].rx.flits_rx + len(offsets)
     assert flits_rx == expected, f"end b: FLITS_RX {flits_rx}, expected {expected} with the rewritten flits"
     await env.check_counters(skip=(("b", "FLITS_RX"),))
-    assert go_backs["count"] >= len(offsets), f"{go_backs['count']} go-back requests from end b for {rewritten}"
-    status = {name: await env.ends[name].read("INT_STATUS") for name in "ab"}
-    assert status["b"] & INT_PROTOCOL, f"end b: no PROTOCOL interrupt, INT_STATUS {status['b']:#06x}"
-    assert status["a"] & INT_GO_BACK, f"end a: no GO_BACK interrupt, INT_STATUS {status['a']:#06x}"
+
+    # One go-back for each flit beyond the window, and no other
+    assert go_backs["count"] == len(offsets), f"{go_backs['count']} go-back requests from end b for {rewritten}"
+    go_back_req = int.from_bytes(await env.ends["b"].apb.read(GO_BACK_REQ_ADDR), "little")
+    assert go_back_req == len(offsets), f"end b: GO_BACK_REQ {go_back_req} for {len(offsets)} flits"
+    walks = await env.ends["a"].read("GO_BACK")
+    assert walks == len(offsets), f"end a: GO_BACK {walks} for {len(offsets)} go-back requests"
+    expected = {"a": INT_LINK_UP | INT_GO_BACK, "b": INT_LINK_UP | INT_PROTOCOL}
     for name in "ab":
-        await env.ends[name].write("INT_STATUS", INT_PROTOCOL | INT_GO_BACK)
-    await env.check_interrupts(INT_LINK_UP)
+        status = await env.ends[name].read("INT_STATUS")
+        assert status == expected[name], f"end {name}: INT_STATUS {status:#06x}, expected {expected[name]:#06x}"
     await env.check_credits_quiescent()
     env.finish()
 
