@@ -161,7 +161,7 @@ rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, runs without a r
 rtl/common/jj_pkg.sv      381-382  line              Unreachable: gf_exp has no caller in the design
 rtl/common/jj_pkg.sv      391      branch if         Reachable, runs without a recorded hit: the package testbench passes zero operands to gf_mul, but an arm that ends in a return statement records no hit in this Verilator version
 rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
-rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, not yet tested: an IDLE_REQ checked while the answer logic is in its default arm
+rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, hit since by test_idle_req_repeat: an IDLE_REQ checked after the answer has agreed
 rtl/ctrl/jj_power_mgr.sv  119-120  line              Reachable, runs without a recorded hit: the arm runs in every build at DEPTH 256, but an arm that ends in a return statement records no hit in this Verilator version
 rtl/ctrl/jj_power_mgr.sv  121      branch if         Reachable, not yet tested: needs a build with DEPTH 128 at the top level, which only make long has, and an arm that ends in a return statement records no hit in this Verilator version
 rtl/ctrl/jj_power_mgr.sv  374      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
@@ -321,6 +321,7 @@ test_data_beyond_window       16      55 s    retry.go_back.beyond_window
 test_width_req_current        16      18 s    jj_width_ctl branch at line 345 (a grant without a change)
 test_retrain_in_init          16      21 s    jj_power_mgr branch at line 581 (a return to INIT)
 test_width_via_x2             8       36 s    width.lanes8.x2_to_x4, x2_to_x8 and x8_to_x2
+test_idle_req_repeat          16      11 s    jj_idle_ctl branch at line 225 (a repeat after agreement)
 ============================  ======  ======  ================================================================
 
 At LANES 16 every width pair was hit in ``make test`` by ``test_width_every_step[16]``, and at LANES 4 both pairs were hit by other tests of ``make test`` (section 5), so no short case was added for those builds.

@@ -5,6 +5,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from idle_tests import finish_idle, idle_setup, sleep_both
 from jj_channel import CODE_OF_WIDTH
 from jj_link_model import encode_retry
 from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, LinkEnv
@@ -360,6 +361,32 @@ async def sw_width_out_of_range(dut):
     done["flag"] = True
     await traffic
     await finish_width(env, ALLOWED_WIDTH)
+
+
+# ============================================================================
+# Idle
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def idle_req_repeat(dut):
+    """End a repeats IDLE_REQ faster than the round trip, so end b takes a repeat after it has agreed.
+
+    RETRY_TIMEOUT at end a is below the round trip of a request and its
+    answer, which the specification allows at the cost of a second answer.
+    """
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env)
+    await env.ends["a"].write("RETRY_TIMEOUT", 2 * env.delay)
+    await idle_setup(env, "a")
+    await sleep_both(env)
+    log = env.idle.log
+    acks = [entry[0] for entry in log if entry[1] == "b" and entry[2] == "IDLE_ACK"]
+    repeats = [entry for entry in log if entry[1] == "a" and entry[2] == "IDLE_REQ" and acks and entry[0] > acks[0]]
+    assert acks, f"end b never sent IDLE_ACK: {log[:10]}"
+    assert repeats, f"no IDLE_REQ of end a left after the first IDLE_ACK of end b: {log[:10]}"
+    assert not any(entry[2] == "IDLE_NAK" for entry in log), f"IDLE_NAK for a repeated request: {log[:10]}"
+    await finish_idle(env)
 
 
 # ============================================================================

@@ -59,5 +59,9 @@ def test_sw_width_out_of_range():
     run("sw_width_out_of_range")
 
 
+def test_idle_req_repeat():
+    run("idle_req_repeat")
+
+
 def test_read_in_flight_at_core_reset():
     run("read_in_flight_at_core_reset")
