@@ -311,7 +311,7 @@ The overflow of the reorder buffer is unreachable by design, from any port seque
 
 The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the top-level build with DEPTH 128 are not counted. An earlier run with coverage, on an earlier commit of this version, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches. Neither ``make test`` nor ``make long`` was run in full after the tests below were added, so no merged figure of this version includes them.
 
-The tests added since the run of section 3 were run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3, and all of them passed. They are listed in the table below, with the real time of the simulation at seed 1 on the shared machine and the items that they hit.
+The tests added since the run of section 3 were run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, and all of them passed. They are listed in the table below, with the real time of the simulation at seed 1 on the shared machine and the items that they hit.
 
 ============================  ======  ======  ================================================================
 Test                          LANES   Time    Hits
