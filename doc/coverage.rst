@@ -154,9 +154,9 @@ Every unit meets the target of 90 % of lines and 90 % of branches in these runs.
 
 Every line and branch that no run of section 3 hit is listed in the table below. The items are those that ``scripts/coverage.py`` reported for that run, and the reasons are those of ``scripts/coverage_reasons.tsv`` on this version, with a note where a test added since hits the item. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
 
-========================  =======  ================  ======================================================================================================================================================================================================================
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 File                      Lines    Items             Reason
-========================  =======  ================  ======================================================================================================================================================================================================================
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, runs without a recorded hit: test_sw_width_out_of_range writes SW_WIDTH codes 0 and 7, and the link takes x2 and LANES, but an arm that ends in a return statement records no hit in this Verilator version
 rtl/common/jj_pkg.sv      381-382  line              Unreachable: gf_exp has no caller in the design
 rtl/common/jj_pkg.sv      391      branch if         Reachable, runs without a recorded hit: the package testbench passes zero operands to gf_mul, but an arm that ends in a return statement records no hit in this Verilator version
@@ -172,11 +172,11 @@ rtl/ctrl/jj_power_mgr.sv  686      branch else       Reachable, not yet tested: 
 rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
 rtl/ctrl/jj_width_ctl.sv  345      branch cond_then  Reachable, hit since by test_width_req_current: a WIDTH_REQ for the width already in use, granted without a change
 rtl/ctrl/jj_width_ctl.sv  358      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
-rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: a lane skew outside the deskew range
+rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would; in training every word is a training word and takes the path above
 rtl/rx/jj_lane_rx.sv      314      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
 rtl/rx/jj_rx_check.sv     235      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it
 rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so each arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version
-========================  =======  ================  ======================================================================================================================================================================================================================
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They are listed as reachable and counted as misses, because no run records them. Written with a result variable, they would be measured, and that is a change of the RTL.
 
@@ -300,7 +300,7 @@ width.lanes8.x2_to_x4, x2_to_x8,       Reachable. Hit since in make test by test
 x8_to_x2                               make long by test_width_every_step[8].
 =====================================  ===============================================================
 
-A NOP header is never sent by a Juja-DLL end, but the specification defines it and requires a receiver to ignore it, so a far end of another make may send one. ``test_nop_received`` has the channel model turn six CREDIT headers of data flits and six of null flits in each direction into NOP, with the CRC and the parity made good, so that each receiver trusts the NOP header. The packets are all delivered, the counters match the channel model, no interrupt other than LINK_UP is raised, and the credits settle as after any run. ``header.sent.NOP`` counts the headers as their transmitter sent them, so it stays at zero.
+A NOP header is never sent by a Juja-DLL end, but the specification defines it and requires a receiver to ignore it, so a far end of another design may send one. ``test_nop_received`` has the channel model turn six CREDIT headers of data flits and six of null flits in each direction into NOP, with the CRC and the parity made good, so that each receiver trusts the NOP header. The packets are all delivered, the counters match the channel model, no interrupt other than LINK_UP is raised, and the credits settle as after any run. ``header.sent.NOP`` counts the headers as their transmitter sent them, so it stays at zero.
 
 A Juja-DLL far end never sends a data flit at or beyond DEPTH from R. It sends only below U plus its window, U is never above R, and the window is at most the receiver's DEPTH (Interface Specification, sections 7.1 to 7.3). Lost ACKs and lost or resent flits only hold U further back, a stall of rx_tready holds R and thereby U, and a link-down clears both ends before either sends a data flit again. The receiver is held cleared from its own link-down until INIT, and the far end must take its link down before the training completes. A data flit beyond the window therefore reaches the receive ports only from a far end that breaks its window, through a channel error that passes the CRC, or, between ends of different DEPTH, through a training word whose DEPTH and CHECK fields are corrupted so that it still checks. ``test_data_beyond_window`` has the channel model turn two null flits from end a into data flits DEPTH and DEPTH plus 128 above their SEQ. End b counts both in FLITS_RX, raises PROTOCOL, sends a go-back, and every packet still arrives once, as sections 7.3 and 11.5 of the specification require.
 
@@ -322,6 +322,9 @@ test_width_req_current        16      18 s    jj_width_ctl branch at line 345 (a
 test_retrain_in_init          16      21 s    jj_power_mgr branch at line 581 (a return to INIT)
 test_width_via_x2             8       36 s    width.lanes8.x2_to_x4, x2_to_x8 and x8_to_x2
 test_idle_req_repeat          16      11 s    jj_idle_ctl branch at line 225 (a repeat after agreement)
+test_deskew_spread            16      28 s    none new, aimed at jj_lane_deskew line 181 (see below)
 ============================  ======  ======  ================================================================
+
+``test_deskew_spread`` brings lane 2 up 1 word later than the deskew reference while lane 1 waits 8 words, in training. End b sets the LANE_FAULT bit of lane 1 and does not train, as section 5.4 of the specification requires, and the link trains once the skew is fixed. The fault is taken on the training word, so the arm at line 181 of ``jj_lane_deskew``, which only a flit word reaches, is still missed.
 
 At LANES 16 every width pair was hit in ``make test`` by ``test_width_every_step[16]``, and at LANES 4 both pairs were hit by other tests of ``make test`` (section 5), so no short case was added for those builds.

@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge, Timer
 from idle_tests import finish_idle, idle_setup, sleep_both
 from jj_channel import CODE_OF_WIDTH
 from jj_link_model import encode_retry
-from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, LinkEnv
+from link_env import ID_VALUE, INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, LinkEnv
 from link_power import ALLOWED_WIDTH, CMD_RETRAIN_REQ, INT_RETRAIN, PowerEnv, power_link_up
 from link_tests import link_up
 from width_tests import change, finish_width, light_traffic, widths_of
@@ -361,6 +361,60 @@ async def sw_width_out_of_range(dut):
     done["flag"] = True
     await traffic
     await finish_width(env, ALLOWED_WIDTH)
+
+
+# ============================================================================
+# Lane deskew
+# ============================================================================
+
+LANE_FAULT_ADDR = 0x120
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def deskew_spread(dut):
+    """Lane 2 of end a comes up 1 word later than the deskew reference while lane 1 waits 8 words.
+
+    Lane 0 arrives 8 words late, lane 1 on time and lane 2 9 words late,
+    and lane 2 is held down until the others are deskewed. The spread of 9
+    words fits no deskew delay of 0 to 8, so end b sets a LANE_FAULT bit
+    and does not train until the skew is fixed.
+    """
+    env = LinkEnv(dut, beat_mode="full", lengths=[16])
+    skews = [(8, 0)] * env.lanes
+    skews[1] = (0, 0)
+    skews[2] = (9, 0)
+    env.directions["a"].set_skew(skews)
+    env.directions["a"].hold_lane(2)
+    await env.start()
+    await env.cycles(2000)
+    env.directions["a"].hold_lane(2, False)
+
+    async def lane_fault(name):
+        return int.from_bytes(await env.ends[name].apb.read(LANE_FAULT_ADDR), "little")
+
+    # End a may have finished its training meanwhile, and lane 2 sees
+    # training words again only once end a retrains
+    start = env.cycle
+    while not await lane_fault("b"):
+        assert env.cycle - start < 40000, "end b: no LANE_FAULT bit with a lane spread of 9 words"
+        assert await env.ends["b"].state() != STATE_ACTIVE, "end b: ACTIVE with a lane spread of 9 words"
+        await env.cycles(200)
+    fault = await lane_fault("b")
+    dut._log.info("end b: LANE_FAULT %#06x after %d cycles", fault, env.cycle - start)
+    assert await lane_fault("a") == 0, "end a: LANE_FAULT with its own lanes in range"
+
+    # Bring the lanes into range, then clear
+    env.directions["a"].set_skew([(0, 0)] * env.lanes)
+    await env.wait_active(limit=150000)
+    for name in "ab":
+        await env.ends[name].apb.write(LANE_FAULT_ADDR, 0xFFFFFFFF)
+    env.offer("a", 100)
+    env.offer("b", 100)
+    await env.drain(limit=100000)
+    await env.settle()
+    for name in "ab":
+        assert await lane_fault(name) == 0, f"end {name}: LANE_FAULT after the lanes were fixed"
+    env.finish()
 
 
 # ============================================================================

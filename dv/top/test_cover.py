@@ -59,6 +59,10 @@ def test_sw_width_out_of_range():
     run("sw_width_out_of_range")
 
 
+def test_deskew_spread():
+    run("deskew_spread")
+
+
 def test_idle_req_repeat():
     run("idle_req_repeat")
 
