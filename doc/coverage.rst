@@ -172,7 +172,7 @@ rtl/ctrl/jj_power_mgr.sv  686      branch else       Reachable, not yet tested: 
 rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
 rtl/ctrl/jj_width_ctl.sv  345      branch cond_then  Reachable, hit since by test_width_req_current: a WIDTH_REQ for the width already in use, granted without a change
 rtl/ctrl/jj_width_ctl.sv  358      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
-rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would; in training every word is a training word and takes the path above
+rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
 rtl/rx/jj_lane_rx.sv      314      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
 rtl/rx/jj_rx_check.sv     235      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it
 rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so each arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version
