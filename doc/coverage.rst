@@ -103,7 +103,7 @@ Coverage is collected by the ordinary test targets with ``JJ_COVERAGE=1`` in the
    make coverage COVERAGE_ENFORCE=0                     # reports the target, never fails on it
    make coverage COVERAGE_RUNS=test COVERAGE_ENFORCE=0  # the runs of make test alone
 
-CI runs ``make test`` with coverage and no ``make long``, so its figures come from the runs of ``make test`` alone.
+CI runs ``make test`` with coverage and no ``make long``, so its figures come from the runs of ``make test`` alone. The merge of both kinds was checked with one run named as by ``make test`` (``test_width_req_current``) and one named as by ``make long`` (``test_width_every_step[8]``) in one build folder, and the report counted one file of each.
 
 ``make coverage`` merges the chosen coverage files under ``build/sim`` with ``verilator_coverage`` and writes ``build/coverage/report.txt``, ``summary.json``, ``tables.rst`` (the tables of sections 3 to 5) and ``merged.dat``. It fails when no coverage file is found, when a line of the merged file cannot be parsed, when a design file belongs to no unit, when no functional record is found, and, unless ``COVERAGE_ENFORCE=0``, when a unit is under its target. Coverage files of earlier runs stay in the build folders, so the build folder must be removed before a clean measurement.
 
