@@ -629,6 +629,9 @@ class Direction:
         self.line_cycles = deque([0] * delay)
         self.silent = False
 
+        # Lanes shown down at the far PHY while their words still pass
+        self.reported_down = set()
+
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
         self.skew_values = list(skews)
@@ -648,6 +651,13 @@ class Direction:
         """The far PHY presents no word, with every lane kept up, until the
         transmitter sends training words again."""
         self.silent = True
+
+    def report_down(self, lane, down=True):
+        """phy_rx_lane_up of a lane low at the far end, its words unchanged."""
+        if down:
+            self.reported_down.add(lane)
+        else:
+            self.reported_down.discard(lane)
 
     def inject_wake(self, cycles=1):
         self.wake_pulses = max(self.wake_pulses, cycles)
@@ -705,6 +715,8 @@ class Direction:
             if self.locking[lane] <= 0:
                 del self.locking[lane]
         for lane in self.held:
+            down_mask |= 1 << lane
+        for lane in self.reported_down:
             down_mask |= 1 << lane
         if self.wake_pulses:
             wake_req = 1

@@ -82,6 +82,7 @@ class End:
         self.apb.log.setLevel(logging.WARNING)
         self.releases = [deque() for _ in range(classes)]
         self.hold_releases = False
+        self.held_classes = set()
         self.beats_offered = deque()
         self.accepted = 0
         self.packets_accepted = 0
@@ -129,6 +130,8 @@ class End:
         done = []
         if not self.hold_releases:
             for cls in range(self.classes):
+                if cls in self.held_classes:
+                    continue
                 queue = self.releases[cls]
                 budget = CREDIT_RELEASE_MAX
                 amount = 0

@@ -1,0 +1,925 @@
+# ============================================================================
+# hunt_tests.py : Top-level tests of combined faults and races
+# ============================================================================
+
+import collections
+import dataclasses
+import os
+
+import cocotb
+
+from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
+from jj_link_model import COUNTDOWN_START, decode_msg
+from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, LinkEnv
+from link_power import (CMD_CNT_CLEAR, CMD_RETRAIN_REQ, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_RETRAIN, INT_WIDTH_CHANGE,
+                        STATE_SLEEP, PowerEnv, power_link_up)
+from link_tests import check_acknowledged, link_up, record_retries
+
+INT_UNCORRECTABLE = 1 << 9
+INT_CRC_FAIL = 1 << 10
+WIDTHS = (2, 4, 8, 16)
+
+# Event counters at 0x200 upwards, in address order
+EVENT_OFFSETS = {"FLITS_TX": 0x00, "FLITS_RX": 0x04, "CORRECTED": 0x08, "UNCORRECTABLE": 0x0C,
+                 "CRC_FAIL": 0x10, "DUPLICATE": 0x14, "REPLAYED": 0x18, "GO_BACK": 0x1C, "RETRAINS": 0x20,
+                 "RETRY_REQ": 0x24, "NULLS_TX": 0x28, "LINK_DOWNS": 0x2C, "DROPPED": 0x30, "GO_BACK_REQ": 0x34}
+
+# Counters that the channel records predict, by the end that counts them
+SENDER_COUNTERS = {"FLITS_TX": "flits_tx", "REPLAYED": "replayed", "NULLS_TX": "nulls_tx", "RETRY_REQ": "retry_req"}
+RECEIVER_COUNTERS = {"FLITS_RX": "flits_rx", "CORRECTED": "corrected", "UNCORRECTABLE": "uncorrectable",
+                     "CRC_FAIL": "crc_fail", "DUPLICATE": "duplicate"}
+
+# Cycles around the wire in which an end can count a flit. The sender
+# counts near the stamp, the receiver after the channel delay and its
+# alignment, FEC and CRC stages, and interrupt bits follow one register
+# later. The spans are wide on purpose, because the ports do not show the
+# counting cycle.
+TX_EARLY = 8
+TX_LATE = 8
+RX_LATE = 40
+
+
+def option(name, default):
+    return type(default)(os.environ.get(name, default))
+
+
+async def counter(end, name):
+    return await end.read("FLITS_TX", EVENT_OFFSETS[name])
+
+
+async def clear_counter(end, name):
+    await end.write("FLITS_TX", 0, EVENT_OFFSETS[name])
+
+
+def widths_of(env):
+    return [width for width in WIDTHS if width <= env.lanes]
+
+
+async def keep_busy(env, backlog=60):
+    """Keep both TX streams loaded until cancelled."""
+    while True:
+        for name in "ab":
+            if len(env.ends[name].beats_offered) < backlog:
+                env.offer(name, 10)
+        await env.cycles(20)
+
+
+async def timed(env, access):
+    """Run one APB access and return (first cycle, last cycle, result)."""
+    start = env.cycle
+    result = await access
+    return start, env.cycle, result
+
+
+# ============================================================================
+# Counter events seen on the wire
+# ============================================================================
+
+
+class EventLog:
+    """Counter and interrupt events of both ends, each with the span of
+    cycles in which its end may count it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.events = {name: collections.defaultdict(list) for name in "ab"}
+        for name in "ab":
+            env.directions[name].tap.listeners.append(self._listener(name))
+
+    def _listener(self, name):
+        env = self.env
+        checker = env.checkers[name]
+        far = env.far(name)
+        last = {"tx": dataclasses.replace(checker.tx), "rx": dataclasses.replace(checker.rx)}
+
+        def heard(record):
+            send = (record.first_cycle - TX_EARLY, record.last_cycle + TX_LATE)
+            arrive = (record.last_cycle + env.delay, record.last_cycle + env.delay + RX_LATE)
+            for register, field in SENDER_COUNTERS.items():
+                amount = getattr(checker.tx, field) - getattr(last["tx"], field)
+                if amount:
+                    self.events[name][register].append((*send, amount))
+            for register, field in RECEIVER_COUNTERS.items():
+                amount = getattr(checker.rx, field) - getattr(last["rx"], field)
+                if amount:
+                    self.events[far][register].append((*arrive, amount))
+            last["tx"] = dataclasses.replace(checker.tx)
+            last["rx"] = dataclasses.replace(checker.rx)
+        return heard
+
+    def bounds(self, name, register, cleared, read):
+        """Least and most events that a read in span read can show after a
+        clear in span cleared."""
+        clear_first, clear_last = cleared
+        read_first, read_last = read
+        low = high = 0
+        for first, last, amount in self.events[name][register]:
+            if first > clear_last and last < read_first:
+                low += amount
+            if last >= clear_first and first <= read_last:
+                high += amount
+        return low, high
+
+
+def check_irq(log, irq, clears, margin=3):
+    """irq against the CRC_FAIL events and the clears of its bit."""
+    problems = []
+    for name in "ab":
+        events = log.events[name]["CRC_FAIL"]
+        spans = sorted(clears[name])
+
+        # Per clear: the earliest cycle by which an event must show, and the
+        # earliest cycle at which one can
+        limits = []
+        for clear_first, clear_last in spans:
+            must = min((last for first, last, _ in events if first > clear_last), default=None)
+            may = min((first for first, last, _ in events if last >= clear_first), default=None)
+            limits.append((clear_first, clear_last, must, may))
+        index = -1
+        for cycle, level in sorted(irq[name].items()):
+            while index + 1 < len(limits) and limits[index + 1][0] <= cycle:
+                index += 1
+            if index < 0:
+                continue
+            clear_first, clear_last, must, may = limits[index]
+            if cycle <= clear_last + margin:
+                continue
+            if must is not None and must + margin < cycle and not level:
+                problems.append(f"end {name}: irq low in cycle {cycle}, with a CRC failure counted by cycle "
+                                f"{must} after the clear of cycles {clear_first} to {clear_last}")
+            elif level and (may is None or may > cycle):
+                problems.append(f"end {name}: irq high in cycle {cycle} with no CRC failure since the clear "
+                                f"of cycles {clear_first} to {clear_last}")
+            if len(problems) > 10:
+                return problems
+    return problems
+
+
+# ============================================================================
+# Register races in the running link
+# ============================================================================
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def hunt_register_race(dut):
+    """Counter clears (CNT_CLEAR and writes) and W1C interrupt clears at
+    random cycles against the increments of heavy traffic with errors, with
+    every read, irq in every cycle and the counters at the end checked
+    against the wire."""
+    operations = option("JJ_OPERATIONS", 120)
+    env = LinkEnv(dut, release_delay=(0, 20))
+    await link_up(env)
+    for name in "ab":
+        end = env.ends[name]
+        await end.write("CRC_THRESHOLD", 0)
+        await end.write("INT_STATUS", 0x3FFF)
+        await end.write("INT_ENABLE", INT_CRC_FAIL)
+        plan = env.plans[name]
+        plan.symbol_prob = 0.1
+        plan.burst_prob = 0.03
+        plan.burst_bits = 40
+    log = EventLog(env)
+    irq = {name: {} for name in "ab"}
+
+    async def sample_irq():
+        while True:
+            await env.cycles(1)
+            for name in "ab":
+                irq[name][env.cycle] = int(env.ends[name].sig["irq"].value)
+    sampler = cocotb.start_soon(sample_irq())
+    feeder = cocotb.start_soon(keep_busy(env))
+
+    # Clear spans per end: per counter, and per interrupt bit
+    start = (env.cycle, env.cycle)
+    cleared = {name: {register: None for register in EVENT_OFFSETS} for name in "ab"}
+    int_cleared = {name: {INT_CRC_FAIL: None, INT_UNCORRECTABLE: None} for name in "ab"}
+    reads = []
+    int_reads = []
+    cycles_reads = []
+    clear_all = {name: None for name in "ab"}
+    irq_clears = {name: [] for name in "ab"}
+
+    async def storm(name):
+        end = env.ends[name]
+        rng = env.rng
+        first, last, _ = await timed(env, end.write("CMD", CMD_CNT_CLEAR))
+        clear_all[name] = (first, last)
+        for register in cleared[name]:
+            cleared[name][register] = (first, last)
+        first, last, _ = await timed(env, end.write("INT_STATUS", INT_CRC_FAIL | INT_UNCORRECTABLE))
+        for bit in int_cleared[name]:
+            int_cleared[name][bit] = (first, last)
+        irq_clears[name].append((first, last))
+        for _ in range(operations):
+            await env.cycles(rng.randint(0, 40))
+            pick = rng.random()
+            if pick < 0.15:
+                first, last, _ = await timed(env, end.write("CMD", CMD_CNT_CLEAR))
+                clear_all[name] = (first, last)
+                for register in cleared[name]:
+                    cleared[name][register] = (first, last)
+            elif pick < 0.35:
+                register = rng.choice(list(SENDER_COUNTERS) + list(RECEIVER_COUNTERS))
+                first, last, _ = await timed(env, clear_counter(end, register))
+                cleared[name][register] = (first, last)
+            elif pick < 0.55:
+                bits = rng.choice([INT_CRC_FAIL, INT_UNCORRECTABLE, INT_CRC_FAIL | INT_UNCORRECTABLE])
+                first, last, _ = await timed(env, end.write("INT_STATUS", bits))
+                for bit in int_cleared[name]:
+                    if bits & bit:
+                        int_cleared[name][bit] = (first, last)
+                if bits & INT_CRC_FAIL:
+                    irq_clears[name].append((first, last))
+            elif pick < 0.65:
+                first, last, value = await timed(env, end.read("INT_STATUS"))
+                int_reads.append((name, dict(int_cleared[name]), (first, last), value))
+            elif pick < 0.7:
+                first, last, value = await timed(env, end.read("CYCLES"))
+                cycles_reads.append((name, clear_all[name], (first, last), value))
+            else:
+                register = rng.choice(list(SENDER_COUNTERS) + list(RECEIVER_COUNTERS))
+                first, last, value = await timed(env, counter(end, register))
+                reads.append((name, register, cleared[name][register], (first, last), value))
+
+    tasks = [cocotb.start_soon(storm(name)) for name in "ab"]
+    for task in tasks:
+        await task
+    sampler.cancel()
+    feeder.cancel()
+    await env.drain(limit=200000, quiet=8000)
+    await env.settle()
+
+    # Every counter once more, with the link quiet but for null flits
+    for name in "ab":
+        for register in list(SENDER_COUNTERS) + list(RECEIVER_COUNTERS):
+            first, last, value = await timed(env, counter(env.ends[name], register))
+            reads.append((name, register, cleared[name][register], (first, last), value))
+    problems = []
+    for name, register, clear, span, value in reads:
+        low, high = log.bounds(name, register, clear, span)
+        if not low <= value <= high:
+            problems.append(f"end {name}: {register} read in cycles {span} is {value}, the wire gives {low} to "
+                            f"{high} events after the clear in cycles {clear}")
+    for name, clear, span, value in cycles_reads:
+        low, high = span[0] - clear[1] - 1, span[1] - clear[0] + 1
+        if not low <= value <= high:
+            problems.append(f"end {name}: CYCLES {value} read in cycles {span} after CNT_CLEAR in {clear}")
+    for name, clears, span, value in int_reads:
+        for bit, register in ((INT_CRC_FAIL, "CRC_FAIL"), (INT_UNCORRECTABLE, "UNCORRECTABLE")):
+            low, high = log.bounds(name, register, clears[bit], span)
+            seen = bool(value & bit)
+            if low and not seen:
+                problems.append(f"end {name}: INT_STATUS {value:#06x} read in cycles {span} lacks {register}, "
+                                f"set by {low} events after its clear in cycles {clears[bit]}")
+            if not high and seen:
+                problems.append(f"end {name}: INT_STATUS {value:#06x} read in cycles {span} shows {register} with no "
+                                f"event since its clear in cycles {clears[bit]}")
+
+    # irq follows the CRC_FAIL bit, the only one enabled, one register late
+    problems += check_irq(log, irq, irq_clears)
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        if counters["RETRAINS"] or counters["LINK_DOWNS"]:
+            problems.append(f"end {name}: {counters}")
+    dut._log.info("%d counter reads, %d INT_STATUS reads, %d CYCLES reads", len(reads), len(int_reads),
+                  len(cycles_reads))
+    assert not problems, "\n".join(problems[:20])
+    env.finish()
+
+
+# ============================================================================
+# Software requests at random times under traffic with errors
+# ============================================================================
+
+# Errors of the storm: rare bursts beyond correction and correctable symbols
+STORM_ERRORS = dict(burst_prob=0.002, burst_bits=40, symbol_prob=0.02)
+
+# A widening right after a wake sends its first WIDTH_REQ early, which the
+# README lists as a known issue. The storm logs that finding and goes on, so
+# that it can reach the other checks.
+KNOWN_WIDENING = "first WIDTH_REQ for"
+
+
+class StormEnv(PowerEnv):
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.known = []
+
+    def check(self):
+        for monitor in self.widths.values():
+            for text in list(monitor.errors):
+                if KNOWN_WIDENING in text:
+                    self.known.append(text)
+                    monitor.errors.remove(text)
+        super().check()
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def hunt_apb_storm(dut):
+    """RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at random
+    times under bursts of traffic with errors and RX backpressure."""
+    duration = option("JJ_CYCLES", 30000)
+    env = StormEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
+    await power_link_up(env)
+    for name in "ab":
+        end = env.ends[name]
+        await end.write("IDLE_TIME", 200)
+        await end.write("INT_STATUS", 0x3FFF)
+        for key, value in STORM_ERRORS.items():
+            setattr(env.plans[name], key, value)
+        env.set_rx_ready(name, env.rng.choice([0.6, 0.9, 1.0]))
+    requests = {"retrain": 0, "width": 0, "idle": 0}
+    target = {name: env.lanes for name in "ab"}
+    stop = env.cycle + duration
+
+    async def software(name):
+        rng = env.rng
+        end = env.ends[name]
+        while env.cycle < stop:
+            await env.cycles(rng.randint(100, 2500))
+            pick = rng.random()
+            if pick < 0.2:
+                requests["retrain"] += 1
+                dut._log.info("cycle %d: RETRAIN_REQ at end %s", env.cycle, name)
+                await end.write("CMD", CMD_RETRAIN_REQ)
+            elif pick < 0.65:
+                target[name] = rng.choice([width for width in widths_of(env) if width != target[name]])
+                requests["width"] += 1
+                dut._log.info("cycle %d: SW_WIDTH x%d at end %s", env.cycle, target[name], name)
+                await env.set_ctrl(name, width=target[name])
+            else:
+                requests["idle"] += 1
+                idle = not env.ctrl[name] & 4
+                dut._log.info("cycle %d: IDLE_EN %d at end %s", env.cycle, idle, name)
+                await env.set_ctrl(name, idle=idle)
+
+    async def traffic():
+        rng = env.rng
+        while env.cycle < stop:
+            for name in "ab":
+                if rng.random() < 0.7:
+                    env.offer(name, rng.randint(1, 40))
+            await env.cycles(rng.choice([50, 200, 800, 2000]))
+            env.check()
+
+    tasks = [cocotb.start_soon(software(name)) for name in "ab"] + [cocotb.start_soon(traffic())]
+    for task in tasks:
+        await task
+
+    # Quiet ends: no idle, the last targets, every packet delivered
+    for name in "ab":
+        await env.set_ctrl(name, idle=False)
+    env.offer("a", 5)
+    env.offer("b", 5)
+    await env.drain(limit=200000, quiet=20000)
+    for name in "ab":
+        await env.wait_width(name, target[name], limit=20000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
+    for name in "ab":
+        await env.check_width(name)
+    allowed = INT_LINK_UP | INT_ERRORS | INT_RETRAIN | INT_WIDTH_CHANGE | INT_IDLE_ENTER | INT_IDLE_EXIT
+    await env.check_interrupts(allowed)
+
+    # Retrains come from the requests of both ends and from CRC-failure bursts
+    bursts = 0
+    for name in "ab":
+        threshold = await env.ends[env.far(name)].read("CRC_THRESHOLD")
+        bursts += env.checkers[name].rx.crc_fail // threshold
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down in the storm, {counters}"
+        assert counters["RETRAINS"] <= requests["retrain"] + bursts, \
+            f"end {name}: {counters['RETRAINS']} retrains for {requests['retrain']} requests and {bursts} bursts"
+    dut._log.info("requests %s, switches %s, known early WIDTH_REQ findings %d", requests,
+                  {name: len(env.widths[name].switches) for name in "ab"}, len(env.known))
+    for text in env.known[:5]:
+        dut._log.warning("known issue: %s", text)
+    env.finish()
+
+
+# ============================================================================
+# Faults while a width change is in progress
+# ============================================================================
+
+WIDENING_FAULTS = ("grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop")
+NARROWING_FAULTS = ("leaving_down", "countdown_crc")
+FAULT_LANE_CYCLES = 150
+
+
+def lose_first(count, kind):
+    """forced_header rule that makes the first count headers of kind uncorrectable."""
+    left = [count]
+
+    def rule(header):
+        if left[0] and decode_msg(header & 0x7FF)[0] == kind:
+            left[0] -= 1
+            return True
+        return False
+    rule.left = left
+    return rule
+
+
+def count_kind(env, name, kind):
+    """Trusted and sent wire flits of end name that carry kind."""
+    seen = {"sent": 0, "trusted": 0}
+
+    def hook(record, found, fields):
+        if found == kind:
+            seen["sent"] += 1
+            seen["trusted"] += int(not (record.corrupted and record.outcome.crc_fail))
+    env.hooks[name].append(hook)
+    return seen
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_width_fault(dut):
+    """A fault (JJ_FAULT) while end a changes its width under full load.
+
+    Widenings from a quarter of LANES: the first two WIDTH_GRANT or
+    WIDTH_REQ headers lost, a returning lane or an active lane down between
+    WIDTH_REQ and the grant, or a returning lane down just after the switch
+    flit. Narrowings to half of LANES: the leaving lanes reported down by
+    the far PHY once a countdown header has placed the switch while their
+    words still arrive, or data flits of both directions lost in the
+    countdown.
+    """
+    fault = option("JJ_FAULT", "grant_lost")
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[4, 8, 16, 32])
+    await power_link_up(env)
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", 20000)
+    env.offer("a", 600)
+    env.offer("b", 300)
+    widening = fault in WIDENING_FAULTS
+    start_width = max(2, env.lanes // 4) if widening else env.lanes
+    target = env.lanes if widening else env.lanes // 2
+    if start_width != env.lanes:
+        await env.set_ctrl("a", width=start_width)
+        await env.wait_width("a", start_width, limit=8000)
+    await env.clear_interrupts()
+    base = {name: await env.ends[name].counters() for name in "ab"}
+    dropped_base = await counter(env.ends["b"], "DROPPED")
+    requests = count_kind(env, "a", "WIDTH_REQ")
+    grants = count_kind(env, "b", "WIDTH_GRANT")
+    switches = len(env.widths["a"].switches)
+    pending = []
+    direction = env.directions["a"]
+    armed = {"done": False}
+
+    def arm(kind, action, argument=None):
+        def hook(record, found, fields):
+            if found == kind and (argument is None or fields["arg"] == argument) and not armed["done"]:
+                armed["done"] = True
+                pending.append((env.cycle, action, record))
+        env.hooks["a" if kind != "WIDTH_GRANT" else "b"].append(hook)
+
+    def run_pending(cycle):
+        for entry in list(pending):
+            due, action, record = entry
+            if cycle >= due:
+                pending.remove(entry)
+                action(record)
+
+    env.sample(run_pending)
+    returning = env.rng.randrange(start_width, env.lanes) if widening else None
+    active = env.rng.randrange(start_width)
+    leaving = list(range(target, env.lanes))
+    retrain_expected = False
+    rule = None
+    if fault == "grant_lost":
+        rule = env.plans["b"].forced_header = lose_first(2, "WIDTH_GRANT")
+    elif fault == "request_lost":
+        rule = env.plans["a"].forced_header = lose_first(2, "WIDTH_REQ")
+    elif fault == "returning_drop":
+        arm("WIDTH_REQ", lambda record: direction.lane_down(returning, FAULT_LANE_CYCLES))
+    elif fault == "active_drop":
+        arm("WIDTH_REQ", lambda record: direction.lane_down(active, FAULT_LANE_CYCLES))
+        retrain_expected = True
+    elif fault == "switch_drop":
+        def after_switch(record, found, fields):
+            if record.switch and not armed["done"]:
+                armed["done"] = True
+                pending.append((env.cycle, lambda record: direction.lane_down(returning, FAULT_LANE_CYCLES),
+                                record))
+        env.hooks["a"].append(after_switch)
+        retrain_expected = True
+    elif fault == "leaving_down":
+        # Countdown 31 is placed at the far receiver well before countdown 6
+        # reaches it, which is when its PHY reports the leaving lanes down
+        slots = 16 // env.lanes
+
+        def report(record):
+            for lane in leaving:
+                direction.report_down(lane)
+        arm("WIDTH_SWITCH", lambda record: pending.append(
+            (env.cycle + env.delay + (COUNTDOWN_START - 6) * slots, report, record)), COUNTDOWN_START)
+    elif fault == "countdown_crc":
+        def losses(record):
+            for name, offsets in (("a", (2, 3, 9)), ("b", (1, 6))):
+                base_seq = env.checkers[name].next_new
+                for offset in offsets:
+                    env.plans[name].forced_seq[(base_seq + offset) % 1024] = 1
+        arm("WIDTH_SWITCH", losses, 28)
+    else:
+        raise ValueError(f"unknown JJ_FAULT {fault}")
+
+    await env.set_ctrl("a", width=target)
+    await env.wait_width("a", target, limit=30000)
+    for name in "ab":
+        env.plans[name].forced_header = None
+    await env.cycles(400)
+    for lane in leaving:
+        direction.report_down(lane, False)
+    if rule is not None:
+        assert not rule.left[0], f"{rule.left[0]} headers of the fault {fault} were never lost"
+    else:
+        assert armed["done"], f"the fault {fault} was never armed"
+
+    # Width, requests and grants
+    monitor = env.widths["a"]
+    dut._log.info("fault %s: WIDTH_REQ %s, WIDTH_GRANT %s, switches %s, countdowns %s, abandoned %d", fault,
+                  requests, grants, monitor.switches[switches:], monitor.countdowns, monitor.abandoned)
+    problems = []
+    if fault in ("grant_lost", "request_lost") and requests["sent"] < 3:
+        problems.append(f"end a sent WIDTH_REQ {requests['sent']} times with two headers lost")
+    if fault == "grant_lost" and grants["sent"] < 3:
+        problems.append(f"end b sent WIDTH_GRANT {grants['sent']} times for {requests['trusted']} trusted requests")
+    if not retrain_expected and len(monitor.switches) - switches != 1:
+        problems.append(f"{len(monitor.switches) - switches} switch flits for one change")
+    await env.drain(limit=200000, quiet=8000)
+    await env.settle()
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        retrains = counters["RETRAINS"] - base[name]["RETRAINS"]
+        if counters["LINK_DOWNS"] != base[name]["LINK_DOWNS"]:
+            problems.append(f"end {name}: link-down, {counters}")
+        if retrain_expected and not retrains and name == "b":
+            problems.append(f"end b: no retrain after an active lane was lost, {counters}")
+        if not retrain_expected and retrains:
+            problems.append(f"end {name}: {retrains} retrains with fault {fault}, none expected")
+    if fault == "leaving_down":
+        dropped = await counter(env.ends["b"], "DROPPED") - dropped_base
+        if dropped:
+            problems.append(f"end b: DROPPED {dropped} with the leaving lanes' words all delivered")
+    assert not problems, "\n".join(problems)
+
+    # A lost lane clears the alignment of its lane, so clean flits still held
+    # there may be lost uncounted and resent (section 5.4). First receptions
+    # stay exact.
+    skip = set()
+    if fault in ("returning_drop", "active_drop", "switch_drop"):
+        skip = {("b", counter_name) for counter_name in RECEIVE_COUNTERS}
+    await env.check_counters(skip=skip)
+    if skip:
+        rx = env.checkers["a"].rx
+        counters = await env.ends["b"].counters()
+        first = counters["FLITS_RX"] - counters["DUPLICATE"]
+        assert first == rx.flits_rx - rx.duplicate, \
+            f"end b: FLITS_RX less DUPLICATE is {first}, channel model expects {rx.flits_rx - rx.duplicate}"
+    await env.check_credits_quiescent()
+    allowed = INT_LINK_UP | INT_WIDTH_CHANGE | INT_ERRORS | (INT_RETRAIN if retrain_expected else 0)
+    await env.check_interrupts(allowed)
+    for name in "ab":
+        await env.check_width(name)
+    env.finish()
+
+
+# ============================================================================
+# Faults during idle entry
+# ============================================================================
+
+IDLE_TIME = 200
+IDLE_CRC_THRESHOLD = 3
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_idle_fault(dut):
+    """A fault (JJ_FAULT) while end a requests idle, then sleep and a wake.
+
+    request_lost loses the first two IDLE_REQ. requester_drop takes a lane
+    of a down as b sends IDLE_ACK, and responder_drop a lane of b once a has
+    taken the IDLE_ACK, both in IDLE_ENTRY at the receiving end, where a
+    lost lane starts no retrain. crc_entry loses closing flits of a until
+    b, in IDLE_ENTRY, reaches CRC_THRESHOLD and retrains.
+    """
+    fault = option("JJ_FAULT", "request_lost")
+    rounds = option("JJ_ROUNDS", 2)
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env)
+    for name in "ab":
+        await env.ends[name].write("IDLE_TIME", IDLE_TIME)
+        if fault == "crc_entry":
+            await env.ends[name].write("CRC_THRESHOLD", IDLE_CRC_THRESHOLD)
+            await env.ends[name].write("CRC_WINDOW", 0xFFFFF)
+    await env.clear_interrupts()
+    requests = count_kind(env, "a", "IDLE_REQ")
+    pending = []
+    armed = {"count": 0}
+
+    def run_pending(cycle):
+        for entry in list(pending):
+            if cycle >= entry[0]:
+                pending.remove(entry)
+                entry[1]()
+    env.sample(run_pending)
+
+    def on_ack(action, delay):
+        def hook(record, kind, fields):
+            if kind == "IDLE_ACK" and armed["count"] < rounds and not armed.get("round"):
+                armed["round"] = True
+                armed["count"] += 1
+                pending.append((env.cycle + delay, action))
+        env.hooks["b"].append(hook)
+
+    rule = None
+    lane = env.rng.randrange(env.lanes)
+    if fault == "request_lost":
+        rule = env.plans["a"].forced_header = lose_first(2 * rounds, "IDLE_REQ")
+    elif fault == "requester_drop":
+        on_ack(lambda: env.directions["a"].lane_down(lane, 40), 1)
+    elif fault == "responder_drop":
+        on_ack(lambda: env.directions["b"].lane_down(lane, 40), 2 * env.delay + 24)
+    elif fault == "crc_entry":
+        def lose_closing():
+            tap = env.directions["a"].tap
+            for index in range(IDLE_CRC_THRESHOLD + 1):
+                env.plans["a"].forced[tap.count + 1 + index] = UNCORRECTABLE
+        on_ack(lose_closing, 1)
+    else:
+        raise ValueError(f"unknown JJ_FAULT {fault}")
+    await env.set_ctrl("a", idle=True)
+
+    for round_index in range(rounds):
+        armed["round"] = False
+        for _ in range(env.rng.randint(3, 8)):
+            for name in "ab":
+                if env.rng.random() < 0.6:
+                    env.offer(name, 1)
+            await env.cycles(env.rng.randint(20, 150))
+        await env.drain()
+        await env.wait_states((STATE_SLEEP,), limit=20000, poll=50)
+        await env.check_asleep()
+        dut._log.info("round %d: both asleep at cycle %d", round_index, env.cycle)
+        await env.cycles(env.rng.randint(50, 300))
+        env.offer("b", 2)
+        await env.wait_states((STATE_ACTIVE,), limit=8000, poll=10)
+    await env.set_ctrl("a", idle=False)
+    env.offer("a", 30)
+    env.offer("b", 30)
+    await env.drain(limit=60000)
+    await env.settle()
+
+    problems = []
+    if rule is not None and rule.left[0]:
+        problems.append(f"{rule.left[0]} IDLE_REQ headers were never lost")
+    if rule is None and armed["count"] != rounds:
+        problems.append(f"the fault {fault} was armed {armed['count']} times in {rounds} rounds")
+    if fault == "request_lost" and requests["sent"] < 3 * rounds:
+        problems.append(f"end a sent IDLE_REQ {requests['sent']} times with {2 * rounds} lost")
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        if counters["LINK_DOWNS"]:
+            problems.append(f"end {name}: link-down, {counters}")
+        if fault == "crc_entry":
+            if name == "b" and counters["RETRAINS"] < rounds:
+                problems.append(f"end b: {counters['RETRAINS']} retrains for {rounds} CRC bursts in IDLE_ENTRY")
+        elif counters["RETRAINS"]:
+            problems.append(f"end {name}: {counters['RETRAINS']} retrains with fault {fault}, none expected")
+        status = await env.ends[name].read("INT_STATUS")
+        if status & (INT_IDLE_ENTER | INT_IDLE_EXIT) != INT_IDLE_ENTER | INT_IDLE_EXIT:
+            problems.append(f"end {name}: INT_STATUS {status:#06x} lacks IDLE_ENTER or IDLE_EXIT")
+    assert not problems, "\n".join(problems)
+
+    # The lost lane's words after its return come from a lane that is not
+    # aligned, which the receiver drops and the channel cannot tell
+    skip = set()
+    if fault == "requester_drop":
+        skip = {("b", counter_name) for counter_name in RECEIVE_COUNTERS}
+    if fault == "responder_drop":
+        skip = {("a", counter_name) for counter_name in RECEIVE_COUNTERS}
+    await env.check_counters(skip=skip)
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
+    allowed = INT_LINK_UP | INT_IDLE_ENTER | INT_IDLE_EXIT | INT_ERRORS
+    if fault == "crc_entry":
+        allowed |= INT_RETRAIN
+    await env.check_interrupts(allowed)
+    env.finish()
+
+
+# ============================================================================
+# Long RX stalls and credit starvation with losses
+# ============================================================================
+
+
+def plan_loss(env, name, kind):
+    """Losses of one kind at the next SEQs of end name's transmitter."""
+    base_seq = (env.checkers[name].next_new + env.rng.randint(1, 6)) % 1024
+    if kind == "single":
+        losses = {base_seq: 1}
+    elif kind == "pair":
+        losses = {base_seq: 1, (base_seq + 3) % 1024: 1}
+    elif kind == "twice":
+        losses = {base_seq: 2}
+    elif kind == "goback":
+        losses = {(base_seq + index) % 1024: 1 for index in range(5)}
+    else:
+        losses = {base_seq: 3}
+    env.plans[name].forced_seq.update(losses)
+    return losses
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_rx_starve(dut):
+    """rx_tready held low for long stretches at one or both ends, credits
+    of a class held back by the transaction layer, and losses that need a
+    selective request, a repeated one or a go-back, inside the stalls."""
+    rounds = option("JJ_ROUNDS", 6)
+    env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64, 256], release_delay=(0, 40))
+    await link_up(env)
+    env.offer("a", 1600)
+    env.offer("b", 400)
+    kinds = collections.Counter()
+    for round_index in range(rounds):
+        stalled = env.rng.choice(["b", "b", "ab"])
+        for name in stalled:
+            env.rx_stall[name] = True
+        starved = env.rng.randrange(env.classes)
+        env.ends["b"].held_classes.add(starved)
+        await env.cycles(env.rng.randint(100, 600))
+        for name in "ab":
+            kind = env.rng.choice(["single", "pair", "twice", "goback", "thrice"])
+            kinds[kind] += 1
+            plan_loss(env, name, kind)
+        period = env.rng.randint(1500, 4000)
+        dut._log.info("round %d: RX stalled at %s for %d cycles, class %d held at b", round_index, stalled,
+                      period, starved)
+        await env.cycles(period)
+        for name in stalled:
+            env.rx_stall[name] = False
+        await env.cycles(env.rng.randint(200, 1500))
+        env.ends["b"].held_classes.discard(starved)
+        await env.cycles(env.rng.randint(100, 800))
+        env.check()
+    await env.drain(limit=300000, quiet=12000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
+    await env.check_interrupts(INT_LINK_UP | INT_ERRORS)
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
+    dut._log.info("loss kinds %s, counters a %s, b %s", dict(kinds), await env.ends["a"].counters(),
+                  await env.ends["b"].counters())
+    env.finish()
+
+
+# ============================================================================
+# Packet lengths at the edges, every class but one starved
+# ============================================================================
+
+EDGE_LENGTHS = [4, 5, 7, 11, 14, 15, 16, 17, 29, 30, 31, 45, 59, 60, 61, 127, 128, 129, 239, 240, 241, 255, 256]
+STARVED_CREDITS = 67
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_edge_starved(dut):
+    """Packets of 64 bytes, 4 KiB and odd lengths around the flit size in
+    every class, with the classes above 0 advertising 67 credits and their
+    releases held in long stretches, then class 0 alone at full rate."""
+    env = LinkEnv(dut, beat_mode="random", lengths=EDGE_LENGTHS, release_delay=(0, 60))
+    await env.start()
+    for name in "ab":
+        for cls in range(1, env.classes):
+            await env.ends[name].write("CREDIT_ADV0", STARVED_CREDITS, 4 * cls)
+    for name in "ab":
+        await env.ends[name].write("CTRL", 0)
+    for name in "ab":
+        await env.ends[name].write("CTRL", (CODE_OF_WIDTH[env.lanes] << 8) | 1)
+    await env.wait_active()
+    for name in "ab":
+        await env.ends[name].write("INT_STATUS", 0x3FFF)
+        for cls in range(1, env.classes):
+            env.ledgers[name].advertised[cls] = STARVED_CREDITS
+    for name in "ab":
+        available = env.ends[name].available()
+        assert available[1:] == [64] * (env.classes - 1), f"end {name}: tx_credits {available}"
+
+    # Mixed classes with the starved ones held in stretches
+    held = list(range(1, env.classes))
+    env.offer("a", 150)
+    env.offer("b", 100)
+    for _ in range(6):
+        for name in "ab":
+            env.ends[name].held_classes.update(held)
+        await env.cycles(env.rng.randint(1000, 3000))
+        for name in "ab":
+            env.ends[name].held_classes.clear()
+        await env.cycles(env.rng.randint(200, 800))
+        env.check()
+    await env.drain(limit=200000, quiet=8000)
+
+    # Class 0 alone at full rate, the others held throughout
+    for name in "ab":
+        env.ends[name].held_classes.update(held)
+    for length in EDGE_LENGTHS:
+        env.offer("a", 3, length=length, cls=0)
+        env.offer("b", 1, length=length, cls=0)
+    await env.drain(limit=200000, quiet=8000)
+    for name in "ab":
+        env.ends[name].held_classes.clear()
+    await env.settle()
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
+    await env.check_interrupts(INT_LINK_UP)
+    for name in "ab":
+        board = env.boards[name]
+        dut._log.info("%s: %d packets, per class %s", board.name, board.delivered, board.per_class)
+    env.finish()
+
+
+# ============================================================================
+# Sequence and ACK wrap under selective retry, go-back and retrain
+# ============================================================================
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_wrap_retry(dut):
+    """Losses placed at the sequence wrap on successive laps: four tracked
+    holes across it, a go-back from SEQ 0 with ACK 1023, a hole at 1023
+    asked for twice and then taken by a go-back, and a retrain whose walk
+    crosses the wrap."""
+    env = LinkEnv(dut, beat_mode="full", lengths=[16])
+    await link_up(env)
+    retries = record_retries(env, "b")
+    checker = env.checkers["a"]
+    laps = [
+        ("four holes", {1021: 1, 1022: 1, 1023: 1, 0: 1}),
+        ("go-back at 0", {0: 1, 1: 1, 2: 1, 3: 1, 4: 1}),
+        ("hole at 1023 lost three times", {1023: 3}),
+        ("retrain at the wrap", {}),
+    ]
+    env.offer("a", 600)
+    env.offer("b", 200)
+    results = []
+    for lap, (label, losses) in enumerate(laps):
+        # Each lap starts before SEQ 1000 of its pass and ends after SEQ 100
+        while checker.next_new < 900 or checker.next_new > 1000:
+            if len(env.ends["a"].beats_offered) < 200:
+                env.offer("a", 200)
+            await env.cycles(20)
+        marker = len(retries)
+        gobacks = (await env.ends["a"].counters())["GO_BACK"]
+        env.plans["a"].forced_seq.update(losses)
+        if label == "retrain at the wrap":
+            while checker.next_new < 1020 and checker.next_new > 500:
+                await env.cycles(1)
+            await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+        while checker.next_new > 900 or checker.next_new < 100:
+            if len(env.ends["a"].beats_offered) < 200:
+                env.offer("a", 200)
+            await env.cycles(20)
+        await env.cycles(3000)
+        assert not env.plans["a"].forced_seq, f"lap {label}: losses not applied {env.plans['a'].forced_seq}"
+        results.append((label, retries[marker:], (await env.ends["a"].counters())["GO_BACK"] - gobacks))
+        dut._log.info("lap %s: RETRY %s, go-backs %d", *results[-1])
+    await env.drain(limit=200000, quiet=8000)
+    await env.settle()
+    await env.check_counters()
+    await check_acknowledged(env)
+    await env.check_interrupts(INT_LINK_UP | INT_ERRORS | INT_RETRAIN)
+
+    # Requests of each lap (section 7.4). A go-back asks from ACK + 1, which
+    # may lag the loss while older flits are still released.
+    window = min(env.depth.values())
+
+    def goback_from(requests, lost):
+        return len(requests) and requests[-1][0] == "goback" and (lost - requests[-1][1]) % 1024 < window
+
+    problems = []
+    label, requests, gobacks = results[0]
+    if sorted(seq for kind, seq in requests if kind == "selective") != [0, 1021, 1022, 1023] \
+            or len(requests) != 4 or gobacks:
+        problems.append(f"{label}: RETRY {requests} and {gobacks} go-backs, four selective requests expected")
+    label, requests, gobacks = results[1]
+    if len(requests) != 1 or not goback_from(requests, 0) or gobacks != 1:
+        problems.append(f"{label}: RETRY {requests} and {gobacks} go-backs, one go-back expected")
+    label, requests, gobacks = results[2]
+    if requests[:2] != [("selective", 1023), ("selective", 1023)] or len(requests) != 3 \
+            or not goback_from(requests, 1023) or gobacks != 1:
+        problems.append(f"{label}: RETRY {requests} and {gobacks} go-backs, two selective requests for 1023 "
+                        f"and one go-back expected")
+    label, requests, gobacks = results[3]
+    if requests or gobacks != 1:
+        problems.append(f"{label}: RETRY {requests} and {gobacks} go-backs, the walk after the retrain only")
+    counters = {name: await env.ends[name].counters() for name in "ab"}
+    for name in "ab":
+        if counters[name]["RETRAINS"] != 1 or counters[name]["LINK_DOWNS"]:
+            problems.append(f"end {name}: {counters[name]}")
+    assert not problems, "\n".join(problems)
+    env.finish()

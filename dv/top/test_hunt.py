@@ -1,0 +1,57 @@
+# ============================================================================
+# test_hunt.py : Combined faults and races on the two-end link
+# ============================================================================
+
+import pytest
+
+import link_build
+
+DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
+BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
+MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
+SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
+MIXED_8 = dict(lanes=8, depth_a=128, depth_b=64, classes=3)
+LANE_BUILDS = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8"), pytest.param(BUILD_4, id="4")]
+
+
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), module="hunt_tests",
+                   extra_env={key: str(value) for key, value in env.items()})
+
+
+def test_hunt_register_race():
+    run("hunt_register_race")
+
+
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_apb_storm(build):
+    run("hunt_apb_storm", build)
+
+
+@pytest.mark.parametrize("fault", ["grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop",
+                                   "leaving_down", "countdown_crc"])
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_width_fault(build, fault):
+    run("hunt_width_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.parametrize("fault", ["request_lost", "requester_drop", "responder_drop", "crc_entry"])
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_idle_fault(build, fault):
+    run("hunt_idle_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, MIXED, MIXED_8], ids=["16-256-4", "16-64-256-4", "8-128-64-3"])
+def test_hunt_rx_starve(build):
+    run("hunt_rx_starve", build)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL, MIXED_8], ids=["16-256-4", "4-64-2", "8-128-64-3"])
+def test_hunt_edge_starved(build):
+    run("hunt_edge_starved", build)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
+def test_hunt_wrap_retry(build):
+    run("hunt_wrap_retry", build)
