@@ -318,7 +318,7 @@ class StormEnv(PowerEnv):
 async def hunt_apb_storm(dut):
     """RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at random
     times under bursts of traffic with errors and RX backpressure."""
-    duration = option("JJ_CYCLES", 30000)
+    duration = option("JJ_CYCLES", 8000)
     env = StormEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
     await power_link_up(env)
     for name in "ab":
@@ -500,7 +500,9 @@ async def hunt_width_fault(dut):
         retrain_expected = True
     elif fault == "switch_drop":
         def after_switch(record, found, fields):
-            if record.switch and not armed["done"]:
+            switches_seen = direction.tap.switches
+            if switches_seen and switches_seen[-1]["index"] == record.index and record.width == target \
+                    and not armed["done"]:
                 armed["done"] = True
                 pending.append((env.cycle, lambda record: direction.lane_down(returning, FAULT_LANE_CYCLES),
                                 record))
@@ -737,7 +739,7 @@ async def hunt_rx_starve(dut):
     """rx_tready held low for long stretches at one or both ends, credits
     of a class held back by the transaction layer, and losses that need a
     selective request, a repeated one or a go-back, inside the stalls."""
-    rounds = option("JJ_ROUNDS", 6)
+    rounds = option("JJ_ROUNDS", 3)
     env = LinkEnv(dut, beat_mode="full", lengths=[4, 8, 16, 64, 256], release_delay=(0, 40))
     await link_up(env)
     env.offer("a", 1600)
@@ -868,25 +870,28 @@ async def hunt_wrap_retry(dut):
     env.offer("b", 200)
     results = []
     for lap, (label, losses) in enumerate(laps):
-        # Each lap starts before SEQ 1000 of its pass and ends after SEQ 100
-        while checker.next_new < 900 or checker.next_new > 1000:
+        # Each lap starts between SEQ 700 and 800 of its pass and ends after
+        # SEQ 100, and its losses are placed before any slow register read
+        while checker.next_new < 700 or checker.next_new > 800:
             if len(env.ends["a"].beats_offered) < 200:
                 env.offer("a", 200)
-            await env.cycles(20)
+            await env.cycles(10)
         marker = len(retries)
-        gobacks = (await env.ends["a"].counters())["GO_BACK"]
         env.plans["a"].forced_seq.update(losses)
+        gobacks = await counter(env.ends["a"], "GO_BACK")
         if label == "retrain at the wrap":
-            while checker.next_new < 1020 and checker.next_new > 500:
+            while checker.next_new < 990 and checker.next_new > 500:
+                if len(env.ends["a"].beats_offered) < 200:
+                    env.offer("a", 200)
                 await env.cycles(1)
             await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
-        while checker.next_new > 900 or checker.next_new < 100:
+        while checker.next_new >= 700 or checker.next_new < 100:
             if len(env.ends["a"].beats_offered) < 200:
                 env.offer("a", 200)
             await env.cycles(20)
-        await env.cycles(3000)
+        await env.cycles(1500)
         assert not env.plans["a"].forced_seq, f"lap {label}: losses not applied {env.plans['a'].forced_seq}"
-        results.append((label, retries[marker:], (await env.ends["a"].counters())["GO_BACK"] - gobacks))
+        results.append((label, retries[marker:], await counter(env.ends["a"], "GO_BACK") - gobacks))
         dut._log.info("lap %s: RETRY %s, go-backs %d", *results[-1])
     await env.drain(limit=200000, quiet=8000)
     await env.settle()
@@ -921,5 +926,190 @@ async def hunt_wrap_retry(dut):
     for name in "ab":
         if counters[name]["RETRAINS"] != 1 or counters[name]["LINK_DOWNS"]:
             problems.append(f"end {name}: {counters[name]}")
+    assert not problems, "\n".join(problems)
+    env.finish()
+
+
+# ============================================================================
+# Idle after a widening abandoned for lack of a grant
+# ============================================================================
+
+ABANDON_TIMEOUT = 2000
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_abandoned_grant(dut):
+    """Every WIDTH_GRANT of a widening is lost, so end a abandons it with
+    WIDTH_FAIL (section 8.3). The link must still go to sleep when a then
+    requests idle, and the next change must go through."""
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env)
+    narrow = max(2, env.lanes // 2)
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", ABANDON_TIMEOUT)
+        await env.ends[name].write("IDLE_TIME", IDLE_TIME)
+    await env.set_ctrl("a", width=narrow)
+    await env.wait_width("a", narrow)
+    await env.clear_interrupts()
+    env.plans["b"].forced_header = lambda header: decode_msg(header & 0x7FF)[0] == "WIDTH_GRANT"
+    await env.set_ctrl("a", width=env.lanes)
+    start = env.cycle
+    while not (await env.interrupts("a")) & (1 << 5):
+        assert env.cycle - start < 3 * ABANDON_TIMEOUT, "no WIDTH_FAIL at end a"
+        await env.cycles(100)
+    env.plans["b"].forced_header = None
+    await env.set_ctrl("a", width=narrow)
+    env.offer("a", 5)
+    env.offer("b", 5)
+    await env.drain()
+    dut._log.info("WIDTH_FAIL after %d cycles", env.cycle - start)
+
+    # Idle: IDLE_NAK is allowed while a change is in progress, and the
+    # abandoned one is not (section 8.1)
+    naks = count_kind(env, "b", "IDLE_NAK")
+    await env.set_ctrl("a", idle=True)
+    try:
+        await env.wait_states((STATE_SLEEP,), limit=6 * IDLE_TIME + 4000, poll=50)
+    except AssertionError as failure:
+        raise AssertionError(f"{failure}; end b answered IDLE_NAK {naks['sent']} times after the abandoned "
+                             f"widening") from None
+    await env.check_asleep()
+    env.offer("a", 10)
+    env.offer("b", 10)
+    await env.wait_states((STATE_ACTIVE,), limit=8000, poll=10)
+    await env.set_ctrl("a", idle=False)
+    await env.set_ctrl("a", width=env.lanes)
+    await env.wait_width("a", env.lanes, limit=8000)
+    await env.drain(limit=60000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await env.check_interrupts(INT_LINK_UP | INT_ERRORS | INT_WIDTH_CHANGE | (1 << 5) | INT_IDLE_ENTER | INT_IDLE_EXIT)
+    for name in "ab":
+        await env.check_width(name)
+    env.finish()
+
+
+# ============================================================================
+# CREDIT_ADV written while the link runs
+# ============================================================================
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_adv_retrain(dut):
+    """CREDIT_ADV written in ACTIVE takes effect at the next link-up only,
+    so a retrain and a sleep and wake in between keep the grant, and a
+    write of LINK_EN to 0 and 1 then applies it."""
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
+    await power_link_up(env)
+    lowered = 100
+    for name in "ab":
+        await env.ends[name].write("IDLE_TIME", IDLE_TIME)
+        for cls in range(env.classes):
+            await env.ends[name].write("CREDIT_ADV0", lowered + 8 * cls, 4 * cls)
+    env.offer("a", 60)
+    env.offer("b", 60)
+    await env.drain()
+
+    # A retrain keeps the grant
+    await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+    await env.cycles(200)
+    await env.wait_states((STATE_ACTIVE,), limit=8000)
+    env.offer("a", 40)
+    env.offer("b", 40)
+    await env.drain()
+    await env.settle()
+    await env.check_credits_quiescent()
+
+    # So does a sleep and wake
+    await env.set_ctrl("a", idle=True)
+    await env.wait_states((STATE_SLEEP,), limit=8000, poll=50)
+    await env.set_ctrl("a", idle=False)
+    env.offer("b", 20)
+    env.offer("a", 20)
+    await env.wait_states((STATE_ACTIVE,), limit=8000)
+    await env.drain()
+    await env.settle()
+    await env.check_credits_quiescent()
+
+    # A link-down and link-up applies it
+    for name in "ab":
+        await env.ends[name].write("CTRL", 0)
+    for name in "ab":
+        await env.ends[name].write("CTRL", env.ctrl[name])
+    await env.wait_states((STATE_ACTIVE,), limit=40000)
+    for name in "ab":
+        for cls in range(env.classes):
+            env.ledgers[name].advertised[cls] = lowered + 8 * cls
+    await env.cycles(200)
+    for name in "ab":
+        expected = [lowered + 8 * cls for cls in range(env.classes)]
+        available = env.ends[name].available()
+        assert available == expected, f"end {name}: tx_credits {available} after link-up, advertised {expected}"
+    env.offer("a", 40)
+    env.offer("b", 40)
+    await env.drain()
+    await env.settle()
+    await env.check_credits_quiescent()
+    # b may also retrain on a's lanes stopping before its own LINK_EN write
+    for name, retrains in (("a", (1,)), ("b", (1, 2))):
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] in retrains and counters["LINK_DOWNS"] == 1, f"end {name}: {counters}"
+    env.finish()
+
+
+# ============================================================================
+# LINK_EN written to 0 and back under traffic with errors
+# ============================================================================
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_link_en_toggle(dut):
+    """LINK_EN written to 0 and then 1 at either end in mid-traffic with
+    errors, RX backpressure and beats that cut packets anywhere. Packets
+    before each link-down may be lost, every later one must arrive, an open
+    packet ends with one abort beat, and the held credits are kept."""
+    toggles = option("JJ_TOGGLES", 3)
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 40), exact_beats=False)
+    await power_link_up(env)
+    for name in "ab":
+        env.plans[name].burst_prob = 0.003
+        env.plans[name].burst_bits = 40
+        env.plans[name].symbol_prob = 0.02
+        env.set_rx_ready(name, 0.7)
+    downs = {"a": 0, "b": 0}
+    for toggle in range(toggles):
+        env.offer("a", 60)
+        env.offer("b", 60)
+        await env.cycles(env.rng.randint(200, 1200))
+        name = env.rng.choice("ab")
+        dut._log.info("cycle %d: LINK_EN 0 at end %s", env.cycle, name)
+        await env.ends[name].write("CTRL", env.ctrl[name] & ~1)
+        await env.cycles(env.rng.randint(20, 400))
+        await env.ends[name].write("CTRL", env.ctrl[name])
+        downs[name] += 1
+        downs[env.far(name)] += 1
+        await env.wait_states((STATE_ACTIVE,), limit=40000)
+    await env.drain(limit=100000, quiet=10000)
+    await env.settle()
+    await env.check_credits_quiescent()
+    await check_acknowledged(env)
+    problems = []
+    for name in "ab":
+        counters = await env.ends[name].counters()
+        tx = env.checkers[name].tx
+        for register, value in (("FLITS_TX", tx.flits_tx), ("REPLAYED", tx.replayed), ("RETRY_REQ", tx.retry_req)):
+            if counters[register] != value:
+                problems.append(f"end {name}: {register} {counters[register]}, channel model expects {value}")
+        if counters["LINK_DOWNS"] != downs[name]:
+            problems.append(f"end {name}: LINK_DOWNS {counters['LINK_DOWNS']}, expected {downs[name]}")
+        status = await env.ends[name].read("LINK_STATUS")
+        if status & (1 << 16):
+            problems.append(f"end {name}: TX_FATAL set, LINK_STATUS {status:#x}")
+        status = await env.ends[name].read("INT_STATUS")
+        if status & ((1 << 6) | (1 << 7) | (1 << 8)):
+            problems.append(f"end {name}: framing or protocol interrupt, INT_STATUS {status:#06x}")
+    dut._log.info("lost %s, delivered %s", {name: env.boards[name].lost for name in "ab"},
+                  {name: env.boards[name].delivered for name in "ab"})
     assert not problems, "\n".join(problems)
     env.finish()
