@@ -230,9 +230,63 @@ cover                      Every ordered pair of widths at LANES 16 (8 and 4 in 
 register_sweep             Every mapped address of both ends read in the running link,   Written, without
                            writable fields written and read back, advertised credits     the clear and
                            clamped, unmapped reads zero, traffic afterwards              set conflicts
+hunt_register_race         Counter clears by CNT_CLEAR and by writes, and W1C clears of  Written
+                           the CRC_FAIL and UNCORRECTABLE bits, at random cycles in
+                           heavy traffic with errors. Every read and the counters at
+                           the end lie between the events that the wire places surely
+                           and possibly after the last clear, CYCLES counts from
+                           CNT_CLEAR, and irq follows the enabled bit in every cycle.
+                           The ports do not show the counting cycle, so a same-cycle
+                           race is bounded, not pinned
+hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written
+                           random times under bursts of traffic with errors and RX
+                           backpressure, at LANES 16 (long runs at 16, 8 and 4).
+                           Delivery, counters, credits, widths and interrupts, no link-
+                           down, and RETRAINS at most the requests plus the CRC-failure
+                           bursts. The known early WIDTH_REQ of a widening after a wake
+                           is logged, not failed
+hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ lost,   Written
+                           a returning or an active lane down between WIDTH_REQ and the
+                           grant, or a returning lane down after the switch. Narrowings
+                           with the leaving lanes reported down once a countdown header
+                           has placed the switch, and with data flits of both
+                           directions lost in the countdown. LANES 16, with long runs
+                           at 8 and 4. A retrain only where an active lane was lost,
+                           DROPPED 0 for the leaving lanes
+hunt_idle_fault            The first IDLE_REQ lost, a lane of the requester or of the    Written
+                           responder down in IDLE_ENTRY (no retrain), and closing flits
+                           lost up to CRC_THRESHOLD in IDLE_ENTRY (one retrain), each
+                           over two sleep and wake rounds at LANES 16, with long runs
+                           at 8 and 4
+hunt_rx_starve             rx_tready low for 1,500 to 4,000 cycles at one or both ends,  Written
+                           the releases of one class held, and single, paired, repeated
+                           and go-back losses inside each stall, at the default build,
+                           DEPTH 64 against 256 and 8-128-64-3, with long runs of 10
+                           rounds
+hunt_edge_starved          Packets of 4, 256 and odd slot counts around 15, 30, 60, 128  Written
+                           and 240 in every class, with the classes above 0 at 67
+                           credits and their releases held in long stretches, then
+                           class 0 alone with the others held, at the default build,
+                           4-64-2 and 8-128-64-3
+hunt_wrap_retry            Losses at the sequence wrap on successive laps: four tracked  Written
+                           holes 1021 to 0, a go-back from SEQ 0 with ACK 1023, a hole
+                           at 1023 asked for twice and then taken by a go-back, and a
+                           retrain whose walk crosses the wrap, each with its exact
+                           RETRY messages and GO_BACK, at the default build and 4-64-2
+hunt_abandoned_grant       Every WIDTH_GRANT of a widening lost until WIDTH_FAIL, then   Written, expected
+                           an idle request that must reach SLEEP and a widening that     failure
+                           must go through
+hunt_adv_retrain           CREDIT_ADV lowered in ACTIVE, the grant kept across a         Written
+                           retrain and a sleep and wake, and the new value granted
+                           after LINK_EN is written to 0 and 1
+hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traffic with  Written
+                           errors, RX backpressure and beats cut anywhere, with loss
+                           only before each link-down, abort beats, held credits,
+                           LINK_DOWNS and the sender counters, at the default build and
+                           4-64-2
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down or keep a stopped lane locked, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 

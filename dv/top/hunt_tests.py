@@ -1063,6 +1063,22 @@ async def hunt_adv_retrain(dut):
 # ============================================================================
 
 
+def watch_cuts(env, name):
+    """Count flits of end name whose lanes stopped part way through them."""
+    tap = env.directions[name].tap
+    reset = tap.reset
+    cuts = {"data": 0, "retry": 0}
+
+    def cut_reset():
+        if tap.word_index and tap.words:
+            header = tap.words[0][0] & 0xFFFFFFFF
+            cuts["data"] += header >> 31
+            cuts["retry"] += int(decode_msg(header & 0x7FF)[0] == "RETRY")
+        reset()
+    tap.reset = cut_reset
+    return cuts
+
+
 @cocotb.test(timeout_time=30000, timeout_unit="us")
 async def hunt_link_en_toggle(dut):
     """LINK_EN written to 0 and then 1 at either end in mid-traffic with
@@ -1078,6 +1094,7 @@ async def hunt_link_en_toggle(dut):
         env.plans[name].symbol_prob = 0.02
         env.set_rx_ready(name, 0.7)
     downs = {"a": 0, "b": 0}
+    cuts = {name: watch_cuts(env, name) for name in "ab"}
     for toggle in range(toggles):
         env.offer("a", 60)
         env.offer("b", 60)
@@ -1098,9 +1115,14 @@ async def hunt_link_en_toggle(dut):
     for name in "ab":
         counters = await env.ends[name].counters()
         tx = env.checkers[name].tx
-        for register, value in (("FLITS_TX", tx.flits_tx), ("REPLAYED", tx.replayed), ("RETRY_REQ", tx.retry_req)):
-            if counters[register] != value:
-                problems.append(f"end {name}: {register} {counters[register]}, channel model expects {value}")
+        # The specification does not say whether a data flit cut by the lane
+        # disable of LINK_EN = 0 was put on the wire, so both counts pass
+        for register, value, cut in (("FLITS_TX", tx.flits_tx, cuts[name]["data"]),
+                                     ("REPLAYED", tx.replayed, cuts[name]["data"]),
+                                     ("RETRY_REQ", tx.retry_req, cuts[name]["retry"])):
+            if not value <= counters[register] <= value + cut:
+                problems.append(f"end {name}: {register} {counters[register]}, channel model expects {value} "
+                                f"and {cut} more cut by a lane disable")
         if counters["LINK_DOWNS"] != downs[name]:
             problems.append(f"end {name}: LINK_DOWNS {counters['LINK_DOWNS']}, expected {downs[name]}")
         status = await env.ends[name].read("LINK_STATUS")
@@ -1109,7 +1131,8 @@ async def hunt_link_en_toggle(dut):
         status = await env.ends[name].read("INT_STATUS")
         if status & ((1 << 6) | (1 << 7) | (1 << 8)):
             problems.append(f"end {name}: framing or protocol interrupt, INT_STATUS {status:#06x}")
-    dut._log.info("lost %s, delivered %s", {name: env.boards[name].lost for name in "ab"},
-                  {name: env.boards[name].delivered for name in "ab"})
+    dut._log.info("lost %s, delivered %s, flits cut by a lane disable %s",
+                  {name: env.boards[name].lost for name in "ab"},
+                  {name: env.boards[name].delivered for name in "ab"}, cuts)
     assert not problems, "\n".join(problems)
     env.finish()

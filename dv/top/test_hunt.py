@@ -24,22 +24,23 @@ def test_hunt_register_race():
     run("hunt_register_race")
 
 
-@pytest.mark.parametrize("build", LANE_BUILDS)
-def test_hunt_apb_storm(build):
-    run("hunt_apb_storm", build)
+WIDTH_FAULTS = ["grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop", "leaving_down",
+                "countdown_crc"]
+IDLE_FAULTS = ["request_lost", "requester_drop", "responder_drop", "crc_entry"]
 
 
-@pytest.mark.parametrize("fault", ["grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop",
-                                   "leaving_down", "countdown_crc"])
-@pytest.mark.parametrize("build", LANE_BUILDS)
-def test_hunt_width_fault(build, fault):
-    run("hunt_width_fault", build, JJ_FAULT=fault)
+def test_hunt_apb_storm():
+    run("hunt_apb_storm")
 
 
-@pytest.mark.parametrize("fault", ["request_lost", "requester_drop", "responder_drop", "crc_entry"])
-@pytest.mark.parametrize("build", LANE_BUILDS)
-def test_hunt_idle_fault(build, fault):
-    run("hunt_idle_fault", build, JJ_FAULT=fault)
+@pytest.mark.parametrize("fault", WIDTH_FAULTS)
+def test_hunt_width_fault(fault):
+    run("hunt_width_fault", JJ_FAULT=fault)
+
+
+@pytest.mark.parametrize("fault", IDLE_FAULTS)
+def test_hunt_idle_fault(fault):
+    run("hunt_idle_fault", JJ_FAULT=fault)
 
 
 @pytest.mark.parametrize("build", [DEFAULT, MIXED, MIXED_8], ids=["16-256-4", "16-64-256-4", "8-128-64-3"])
@@ -73,3 +74,34 @@ def test_hunt_adv_retrain():
 @pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
 def test_hunt_link_en_toggle(build):
     run("hunt_link_en_toggle", build)
+
+
+# ============================================================================
+# Longer runs and the narrower builds
+# ============================================================================
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_apb_storm_long(build):
+    run("hunt_apb_storm", build, JJ_CYCLES=30000)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("fault", WIDTH_FAULTS)
+@pytest.mark.parametrize("build", LANE_BUILDS[1:])
+def test_hunt_width_fault_builds(build, fault):
+    run("hunt_width_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("fault", IDLE_FAULTS)
+@pytest.mark.parametrize("build", LANE_BUILDS[1:])
+def test_hunt_idle_fault_builds(build, fault):
+    run("hunt_idle_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", [DEFAULT, MIXED], ids=["16-256-4", "16-64-256-4"])
+def test_hunt_rx_starve_long(build):
+    run("hunt_rx_starve", build, JJ_ROUNDS=10)
