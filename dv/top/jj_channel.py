@@ -581,6 +581,10 @@ class WireTap:
         return (wcount + self.strobes - strobes) % 32
 
     def _follow_width(self, record):
+        # The switch flit may carry any message, so it is marked first
+        if self.switches and self.switches[-1]["index"] == record.index:
+            self.switches[-1]["seq"] = record.seq
+            record.switch = True
         message = record.flit & 0x7FF
         if message & 0x600:
             return
@@ -590,9 +594,6 @@ class WireTap:
         elif kind == 4 and argument:
             self.switch_at = record.index + argument
             self.switch_width = self.requested_width
-        if self.switches and self.switches[-1]["index"] == record.index:
-            self.switches[-1]["seq"] = record.seq
-            record.switch = True
 
 
 # ============================================================================
