@@ -633,6 +633,8 @@ async def hunt_idle_fault(dut):
             if kind == "IDLE_ACK" and armed["count"] < rounds and not armed.get("round"):
                 armed["round"] = True
                 armed["count"] += 1
+                dut._log.info("cycle %d: IDLE_ACK at wire flit %d of end b, fault %s due in %d cycles", env.cycle,
+                              record.index, fault, delay)
                 pending.append((env.cycle + delay, action))
         env.hooks["b"].append(hook)
 
