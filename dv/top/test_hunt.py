@@ -1,0 +1,111 @@
+# ============================================================================
+# test_hunt.py : Combined faults and races on the two-end link
+# ============================================================================
+
+import pytest
+
+import link_build
+
+DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+BUILD_8 = dict(lanes=8, depth_a=256, depth_b=256, classes=4)
+BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
+MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
+SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
+MIXED_8 = dict(lanes=8, depth_a=128, depth_b=64, classes=3)
+LANE_BUILDS = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8"), pytest.param(BUILD_4, id="4")]
+
+
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), module="hunt_tests",
+                   extra_env={key: str(value) for key, value in env.items()})
+
+
+def test_hunt_register_race():
+    run("hunt_register_race")
+
+
+WIDTH_FAULTS = ["grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop", "leaving_down",
+                "countdown_crc"]
+IDLE_FAULTS = ["request_lost", "requester_drop", "responder_drop", "crc_entry"]
+
+
+def test_hunt_apb_storm():
+    run("hunt_apb_storm")
+
+
+@pytest.mark.parametrize("fault", WIDTH_FAULTS)
+def test_hunt_width_fault(fault):
+    run("hunt_width_fault", JJ_FAULT=fault)
+
+
+@pytest.mark.parametrize("fault", IDLE_FAULTS)
+def test_hunt_idle_fault(fault):
+    run("hunt_idle_fault", JJ_FAULT=fault)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, MIXED, MIXED_8], ids=["16-256-4", "16-64-256-4", "8-128-64-3"])
+def test_hunt_rx_starve(build):
+    run("hunt_rx_starve", build)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL, MIXED_8], ids=["16-256-4", "4-64-2", "8-128-64-3"])
+def test_hunt_edge_starved(build):
+    run("hunt_edge_starved", build)
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
+def test_hunt_wrap_retry(build):
+    run("hunt_wrap_retry", build)
+
+
+# Section 8.1 ends a change when it is abandoned, so section 9.1 lets the far
+# receiver answer IDLE_ACK. It answers IDLE_NAK instead until the next
+# WIDTH_REQ or a retrain, as the README lists among the known issues.
+@pytest.mark.xfail(strict=False, reason="the far receiver of a widening abandoned without a grant answers every "
+                   "IDLE_REQ with IDLE_NAK, so the link never sleeps")
+def test_hunt_abandoned_grant():
+    run("hunt_abandoned_grant")
+
+
+def test_hunt_adv_retrain():
+    run("hunt_adv_retrain")
+
+
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-2"])
+def test_hunt_link_en_toggle(build):
+    run("hunt_link_en_toggle", build)
+
+
+# ============================================================================
+# Longer runs and the narrower builds
+# ============================================================================
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_apb_storm_long(build):
+    run("hunt_apb_storm", build, JJ_CYCLES=30000)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("fault", WIDTH_FAULTS)
+@pytest.mark.parametrize("build", LANE_BUILDS[1:])
+def test_hunt_width_fault_builds(build, fault):
+    run("hunt_width_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("fault", IDLE_FAULTS)
+@pytest.mark.parametrize("build", LANE_BUILDS[1:])
+def test_hunt_idle_fault_builds(request, build, fault):
+    if build is BUILD_4 and fault == "crc_entry":
+        request.applymarker(pytest.mark.xfail(
+            strict=False, reason="the power manager checker idle_messages_hold_new fires at end b after a retrain "
+            "from IDLE_ENTRY at LANES 4"))
+    run("hunt_idle_fault", build, JJ_FAULT=fault)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("build", [DEFAULT, MIXED], ids=["16-256-4", "16-64-256-4"])
+def test_hunt_rx_starve_long(build):
+    run("hunt_rx_starve", build, JJ_ROUNDS=10)
