@@ -40,8 +40,6 @@ module jj_tx_slot_fifo
   typedef logic [BANK_BITS-1:0] bank_t;
   typedef logic [ROW_BITS-1:0] row_t;
 
-  slot_t store[BANKS][ROWS];
-
   // ==========================================================================
   // Tail
   // ==========================================================================
@@ -80,26 +78,35 @@ module jj_tx_slot_fifo
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        if (bank_write[b] && write_row[b] == row_t'(r)) begin
-          store[b][r] <= write_data[b*SLOT_BITS+:SLOT_BITS];
-        end
-      end
-    end
-  end
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  // Each bank has an array of its own, so that no memory holds more than
+  // ROWS slots.
 
-  // ==========================================================================
-  // Bank read
-  // ==========================================================================
+  // Banks below the head bank read the row after the head row
+  logic [BANKS-1:0] read_wrap;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      row_t read_row;
-      read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < head[BANK_BITS-1:0]);
-      read_data[b*SLOT_BITS+:SLOT_BITS] = store[b][read_row];
+      read_wrap[b] = bank_t'(b) < head[BANK_BITS-1:0];
     end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    slot_t store[ROWS];
+    row_t read_row;
+
+    always_ff @(posedge clk) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (bank_write[b] && write_row[b] == row_t'(r)) begin
+          store[r] <= write_data[b*SLOT_BITS+:SLOT_BITS];
+        end
+      end
+    end
+
+    assign read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(read_wrap[b]);
+    assign read_data[b*SLOT_BITS+:SLOT_BITS] = store[read_row];
   end
 
 endmodule
