@@ -48,9 +48,10 @@ mutants:
 # Other targets
 # ============================================================================
 
-# SymbiYosys proofs of dv/formal, FORMAL_JOBS at a time, each with its own
-# time limit. An undecided or timed-out proof fails.
-FORMAL_JOBS  ?= 2
+# SymbiYosys proofs of dv/formal, FORMAL_JOBS at a time (half of JOBS,
+# because some proofs run two solvers), each with its own time limit. An
+# undecided or timed-out proof fails.
+FORMAL_JOBS  ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 FORMAL_LIMIT ?= 900
 
 formal:
