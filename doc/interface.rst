@@ -937,7 +937,7 @@ Bit  Name            Event
 11.6 Event counters
 -------------------
 
-Event counters are 32 bits and saturate at 0xFFFFFFFF. Each one is cleared by a write of any value to it or by CNT_CLEAR. They are listed in the table below.
+Event counters are 32 bits and saturate at 0xFFFFFFFF. Each one is cleared by a write of any value to it or by CNT_CLEAR. A transmitted flit is counted when its first word slot is put on the wire, so a flit that LINK_EN = 0 cuts part way through is counted. They are listed in the table below.
 
 =====  ==============  =============================================================
 Addr   Name            Counts
