@@ -601,7 +601,7 @@ IDLE_CRC_THRESHOLD = 3
 async def hunt_idle_fault(dut):
     """A fault (JJ_FAULT) while end a requests idle, then sleep and a wake.
 
-    request_lost loses the first two IDLE_REQ. requester_drop takes a lane
+    request_lost loses the first four IDLE_REQ. requester_drop takes a lane
     of a down as b sends IDLE_ACK, and responder_drop a lane of b once a has
     taken the IDLE_ACK, both in IDLE_ENTRY at the receiving end, where a
     lost lane starts no retrain. crc_entry loses closing flits of a until
