@@ -405,7 +405,6 @@ async def hunt_apb_storm(dut):
 # ============================================================================
 
 WIDENING_FAULTS = ("grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop")
-NARROWING_FAULTS = ("leaving_down", "countdown_crc")
 FAULT_LANE_CYCLES = 150
 
 
