@@ -238,9 +238,9 @@ hunt_register_race         Counter clears by CNT_CLEAR and by writes, and W1C cl
                            CNT_CLEAR, and irq follows the enabled bit in every cycle.
                            The ports do not show the counting cycle, so a same-cycle
                            race is bounded, not pinned
-hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written
-                           random times under bursts of traffic with errors and RX
-                           backpressure, at LANES 16 (long runs at 16, 8 and 4).
+hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written, long runs
+                           random times under bursts of traffic with errors and RX       an expected
+                           backpressure, at LANES 16 (long runs at 16, 8 and 4).         failure
                            Delivery, counters, credits, widths and interrupts, no link-
                            down, and RETRAINS at most the requests plus the CRC-failure
                            bursts. The known early WIDTH_REQ of a widening after a wake
