@@ -405,7 +405,6 @@ async def hunt_apb_storm(dut):
 # ============================================================================
 
 WIDENING_FAULTS = ("grant_lost", "request_lost", "returning_drop", "active_drop", "switch_drop")
-NARROWING_FAULTS = ("leaving_down", "countdown_crc")
 FAULT_LANE_CYCLES = 150
 
 
@@ -601,7 +600,7 @@ IDLE_CRC_THRESHOLD = 3
 async def hunt_idle_fault(dut):
     """A fault (JJ_FAULT) while end a requests idle, then sleep and a wake.
 
-    request_lost loses the first two IDLE_REQ. requester_drop takes a lane
+    request_lost loses the first four IDLE_REQ. requester_drop takes a lane
     of a down as b sends IDLE_ACK, and responder_drop a lane of b once a has
     taken the IDLE_ACK, both in IDLE_ENTRY at the receiving end, where a
     lost lane starts no retrain. crc_entry loses closing flits of a until
