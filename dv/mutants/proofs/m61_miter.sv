@@ -65,7 +65,6 @@ module m61_miter
       .tx_keep            (tx_keep),
       .rx_keep            (rx_keep),
       .train_fresh        (train_fresh),
-      .sequence_end       (sequence_end),
       .flit_sent          (flit_sent),
       .peer_valid         (peer_valid),
       .peer_msg           (peer_msg),
@@ -74,10 +73,12 @@ module m61_miter
       .tx_switch_arm      (clean_out[OUT_BITS-1]),
       .tx_switch          (tx_switch),
       .tx_switch_seq      (tx_switch_seq),
+      .tx_trained         (tx_trained),
       .tx_returning       (clean_out[3*WIDTH_CODE_BITS+:LANES]),
       .rx_width           (rx_width),
       .rx_width_next      (clean_out[2*WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
       .rx_switch_arm      (clean_out[OUT_BITS-2]),
+      .rx_switch_placed   (rx_switch_placed),
       .rx_switch          (rx_switch),
       .rx_switch_seq_valid(rx_switch_seq_valid),
       .rx_switch_seq      (rx_switch_seq),
@@ -113,7 +114,6 @@ module m61_miter
       .tx_keep            (tx_keep),
       .rx_keep            (rx_keep),
       .train_fresh        (train_fresh),
-      .sequence_end       (sequence_end),
       .flit_sent          (flit_sent),
       .peer_valid         (peer_valid),
       .peer_msg           (peer_msg),
@@ -122,10 +122,12 @@ module m61_miter
       .tx_switch_arm      (mutant_out[OUT_BITS-1]),
       .tx_switch          (tx_switch),
       .tx_switch_seq      (tx_switch_seq),
+      .tx_trained         (tx_trained),
       .tx_returning       (mutant_out[3*WIDTH_CODE_BITS+:LANES]),
       .rx_width           (rx_width),
       .rx_width_next      (mutant_out[2*WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
       .rx_switch_arm      (mutant_out[OUT_BITS-2]),
+      .rx_switch_placed   (rx_switch_placed),
       .rx_switch          (rx_switch),
       .rx_switch_seq_valid(rx_switch_seq_valid),
       .rx_switch_seq      (rx_switch_seq),
@@ -185,7 +187,6 @@ module m61_miter
       assert (u_clean.tx_width == u_mutant.tx_width);
       assert (u_clean.tx_new == u_mutant.tx_new);
       assert (u_clean.tx_returning == u_mutant.tx_returning);
-      assert (u_clean.lead == u_mutant.lead);
       assert (u_clean.request_want == u_mutant.request_want);
       assert (u_clean.request_timer == u_mutant.request_timer);
       assert (u_clean.grant_timer == u_mutant.grant_timer);
@@ -193,7 +194,7 @@ module m61_miter
       assert (u_clean.rx_state == u_mutant.rx_state);
       assert (u_clean.rx_new == u_mutant.rx_new);
       assert (u_clean.rx_returning == u_mutant.rx_returning);
-      assert (u_clean.align_timer == u_mutant.align_timer);
+      assert (u_clean.rx_timer == u_mutant.rx_timer);
       assert (u_clean.grant_want == u_mutant.grant_want);
       assert (u_clean.tx_switch_seq_q == u_mutant.tx_switch_seq_q);
       assert (u_clean.rx_switch_seq_q == u_mutant.rx_switch_seq_q);
