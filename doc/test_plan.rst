@@ -449,14 +449,15 @@ The state of the table is listed below.
 ==========================  ====  ================================================
 Status                      Rows  Remark
 ==========================  ====  ================================================
-Killed                      59    Each by a test named in its row
+Killed                      62    Each by a test named in its row
 Waived, proved equivalent   2     M18 at DEPTH 64, 128 and 256, and M61 at
                                   LANES 4, 8 and 16
 Survived                    0
-Dropped                     12    Line gone or no build (10), and M36 and M48,
+Dropped                     15    Line gone or no build (12), M36 and M48,
                                   whose waivers were never proved, replaced by
-                                  M73 and M72
-Total                       73
+                                  M73 and M72, and M75, which looks equivalent
+                                  from reset and is not proved, replaced by M79
+Total                       79
 ==========================  ====  ================================================
 
 The reorder buffer mutant M66 accepts a copy of a flit already read into its output queue. The RX checker drops every copy of a flit that it has already forwarded, as read from its code and not proved, so no copy reaches the reorder buffer through the checker. M66 is therefore killed by a test of the reorder buffer at its own ports (``dv/unit/rx_check/test_reorder_buf.py``), and the RX checker test does not reach it.

@@ -100,7 +100,7 @@ The items below are open in this version. Each has its reason.
 | Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
 | Hold at the fast corner | `make synth` now times both corners. `make synth-u_replay_buf.4-64-4` misses hold at FF by 5.3 ps on the same macro data inputs, so `make synth` fails. The whole block has not been run through `make synth` on this version, so the setup figure of section 3 is that of the previous version. |
 | Formal | `make formal` runs five proofs and one bounded check. The FEC decoder proofs (single-symbol correction, syndrome table) are undecided after 900 s and are kept out of the target. The reorder buffer is checked to a depth of 10 cycles only, because its PDR proof did not finish in 11 minutes, so the release progress bound is not reached. The CRC proof covers 125 of 1,952 single-bit spans, with the full table compared against a bitwise CRC when the harness is built. The replay buffer rules (no overwrite of an unacknowledged entry, a selective resend names a live entry) and the clock-gate enables of the FEC, lane and sleep gates are not proved. See `doc/formal.rst`. |
-| Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
+| Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
 | Short WAKE at 8 sequences | WAKE counts a fixed 8 sequences after both receivers report alignment, with no register field. TRAIN and RETRAIN keep 64 sequences. By reading, the first sequence end that an end counts can close a sequence already partly sent, so TRAIN and RETRAIN may send 63 whole sequences after alignment where section 5.5 of the specification asks for 64. The retrain test training_length passes, and TRAIN was not measured. |
 | Abandoned width change | A transmitter that abandons a change because every grant was lost leaves the far receiver armed until the next WIDTH_REQ or a retrain, and that receiver answers every IDLE_REQ with IDLE_NAK meanwhile. No test covers this case. |
 | Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
