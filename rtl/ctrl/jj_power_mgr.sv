@@ -162,6 +162,7 @@ module jj_power_mgr
   logic                              wake_own;
   logic                              wake_ready;
   logic                              idle_hold;
+  logic                              idle_loaded;
   state_e                            state_next;
 
   // ==========================================================================
@@ -403,7 +404,7 @@ module jj_power_mgr
   width_e rx_width_next;
   logic start_training;
 
-  assign width_start_ok = state == STATE_ACTIVE && !training && !idle_hold;
+  assign width_start_ok = state == STATE_ACTIVE && !training && !hold_new;
   assign width_tx_keep = state == STATE_ACTIVE && state_next == STATE_ACTIVE;
   assign width_rx_keep = running && (state_next == STATE_INIT || state_next == STATE_ACTIVE);
   assign train_fresh = state_next == STATE_TRAIN && start_training;
@@ -806,7 +807,12 @@ module jj_power_mgr
       (state == STATE_RETRAIN && !retrain_from_init);
   assign peer_depth = peer_depth_q;
 
-  assign hold_new = idle_hold;
+  // An IDLE_REQ or IDLE_ACK already loaded for the scheduler is stamped even
+  // after a retrain drops the agreement, so new data stays held until it is
+  // gone and the message still rides on a null flit
+  assign idle_loaded = ctl.req_valid && (ctl.req_type == CTL_IDLE_REQ ||
+                                         ctl.req_type == CTL_IDLE_ACK);
+  assign hold_new = idle_hold || idle_loaded;
   assign link_state = state;
   assign tx_width_status = link_down ? '0 : tx_width;
   assign rx_width_status = rx_known ? peer_width : '0;
