@@ -21,7 +21,7 @@ LINT_RUNS := $(BUILDS)
 ELAB_RUNS := $(ELAB_BUILDS)
 endif
 
-.PHONY: lint elab test mutants long coverage measure tables regs format model synth pnr gls formal
+.PHONY: lint elab test mutants long coverage measure tables regs format model synth pnr gls gls-top formal
 
 # ============================================================================
 # Checks run by CI
@@ -127,6 +127,13 @@ gls:
 	[[ -n $$units ]] || { echo "make gls: no unit is laid out at $(PNR_BUILD)" >&2; exit 1; }; \
 	failed=; for unit in $$units; do $(MAKE) --no-print-directory gls-$$unit || failed+=" $$unit"; done; \
 	[[ -z $$failed ]] || { echo "make gls: failed:$$failed" >&2; exit 1; }
+
+# The synthesized whole block from X in Icarus and on one two-end test,
+# outside CI. It needs make synth at the same build first.
+GLS_TOP_BUILD ?= 4-64-4
+
+gls-top:
+	BUILD_DIR=$(BUILD_DIR) syn/netlist_sim.py all $(GLS_TOP_BUILD)
 
 gls-%:
 	BUILD_DIR=$(BUILD_DIR) syn/gls.py $* $(PNR_BUILD)

@@ -13,6 +13,11 @@ from cocotb_tools.check_results import get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+if str(ROOT / "dv" / "common") not in sys.path:
+    sys.path.insert(0, str(ROOT / "dv" / "common"))
+
+from runner import gate_sources  # noqa: E402
+
 TOPLEVEL = "jj_link_tb"
 DEFAULT_SEED = 1
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -42,6 +47,8 @@ def coverage_on():
 
 def build_name(lanes, depth_a, depth_b, classes):
     name = f"{lanes}-{depth_a}-{depth_b}-{classes}"
+    if os.environ.get("JJ_GATE"):
+        name += "-gate"
     return f"{name}-cov" if coverage_on() else name
 
 
@@ -64,13 +71,17 @@ def build(lanes=16, depth_a=256, depth_b=256, classes=4):
         "LANES_B": lanes, "DEPTH_B": depth_b, "CLASSES_B": classes,
     }
     sources = file_list("rtl/jj_dll.f") + file_list("rtl/jj_chk.f") + [HERE / "jj_link_tb.sv"]
+    gate_args = []
+    if os.environ.get("JJ_GATE"):
+        sources, gate_args = gate_sources(sources, Path(os.environ["JJ_GATE"]))
     # Most workers of a run wait on the lock of the first link build, so it
     # takes half the machine rather than a worker's share
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, (os.cpu_count() or 2) // min(workers, 2))
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("JJ_BUILD_JOBS", "0")) or max(
+        1, (os.cpu_count() or 2) // min(workers, 2))
     simulator = cocotb_tools.runner.get_runner("verilator")
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-O3",
-                  "--output-split", "20000"]
+                  "--output-split", "20000", *gate_args]
     if coverage_on():
         build_args += COVERAGE_ARGS
     key = hashlib.sha1(repr((sorted(parameters.items()), build_args, [
