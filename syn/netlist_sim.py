@@ -50,6 +50,24 @@ def count_cells(netlists):
     return cells, macros
 
 
+def write_wrapper(gate, build):
+    """jj_dll with its RTL ports around the netlist.
+
+    The wrapper stops a run whose parameters differ from the netlist's at
+    time zero. The link build passes -Wno-fatal, under which Verilator would
+    only warn about the port widths and an elaboration-time $fatal.
+    """
+    lanes, depth, classes = (int(value) for value in build.split("-"))
+    text = (gate / "netlist.v").read_text()
+    header = re.search(r"module jj_dll_gate\s*\((.*?)\);", text, re.DOTALL)
+    ports = [port.split()[-1] for port in header.group(1).split(",")]
+    connections = ",\n".join(f"      .{port} ({port})" for port in ports)
+    guard = (f"  initial begin\n    if (LANES != {lanes} || DEPTH != {depth} || CLASSES != {classes}) begin\n"
+             f"      $fatal(1, \"jj_dll netlist is built at {build}\");\n    end\n  end\n")
+    (gate / "wrapper.sv").write_text(
+        f"{gls.rtl_header('jj_dll')}\n);\n\n{guard}\n  jj_dll_gate u_gate (\n{connections}\n  );\n\nendmodule\n")
+
+
 def prepare(build):
     """Flat netlist of jj_dll with cell functions, macro model and wrapper."""
     netlists = unit_netlists(build)
@@ -76,17 +94,7 @@ write_verilog -noattr {gate / "netlist.v"}
                    check=True, env={**os.environ, "TMPDIR": "/tmp"}, stdout=subprocess.DEVNULL)
     (gate / "macro.v").write_text(gls.MACRO_MODEL)
 
-    # The wrapper keeps the RTL parameters and stops a build that differs
-    # from the netlist's, because Verilator would only warn on the widths.
-    lanes, depth, classes = (int(value) for value in build.split("-"))
-    text = (gate / "netlist.v").read_text()
-    header = re.search(r"module jj_dll_gate\s*\((.*?)\);", text, re.DOTALL)
-    ports = [port.strip() for port in header.group(1).split(",")]
-    connections = ",\n".join(f"      .{port} ({port})" for port in ports)
-    guard = (f"  if (LANES != {lanes} || DEPTH != {depth} || CLASSES != {classes}) begin : g_build\n"
-             f"    $fatal(1, \"jj_dll netlist is built at {build}\");\n  end\n")
-    (gate / "wrapper.sv").write_text(
-        f"{gls.rtl_header('jj_dll')}\n);\n\n{guard}\n  jj_dll_gate u_gate (\n{connections}\n  );\n\nendmodule\n")
+    write_wrapper(gate, build)
     (gate / "unit").write_text("jj_dll\n")
 
     cells, macros = count_cells(netlists)
