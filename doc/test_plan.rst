@@ -270,10 +270,10 @@ hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ
                            directions lost in the countdown. LANES 16, with long runs
                            at 8 and 4. A retrain only where an active lane was lost,
                            DROPPED 0 for the leaving lanes
-hunt_idle_fault            The first four IDLE_REQ lost, a lane of the requester or of   Written, crc_entry
-                           the responder down in IDLE_ENTRY (no retrain), and closing    at LANES 8 and 4
-                           flits lost up to CRC_THRESHOLD in IDLE_ENTRY (one retrain),   an expected
-                           each over two sleep and wake rounds at LANES 16, with long    failure
+hunt_idle_fault            The first four IDLE_REQ lost, a lane of the requester or of   Written
+                           the responder down in IDLE_ENTRY (no retrain), and closing
+                           flits lost up to CRC_THRESHOLD in IDLE_ENTRY (one retrain),
+                           each over two sleep and wake rounds at LANES 16, with long
                            runs at 8 and 4
 hunt_rx_starve             rx_tready low for 1,500 to 4,000 cycles at one or both ends,  Written
                            the releases of one class held, and single, paired, repeated

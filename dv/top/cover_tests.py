@@ -310,9 +310,10 @@ async def retrain_request(dut):
 async def retrain_in_init(dut):
     """A receive lane of end b drops while both ends are in INIT, so the retrain returns to INIT and then to ACTIVE.
 
-    The lane drops when end a's second wire flit after training is on the
-    channel. End b cannot have left INIT then, because an INIT_DONE from
-    end a comes only after the CREDIT headers of its first CLASSES flits.
+    The lane drops once end a has put two wire flits after training on the
+    channel and end b one, whichever end comes second. End b cannot have
+    left INIT then, because an INIT_DONE from end a comes only after the
+    CREDIT headers of its first CLASSES flits.
     """
     env = LinkEnv(dut, exact_beats=False)
     flits = {name: 0 for name in "ab"}
@@ -321,7 +322,8 @@ async def retrain_in_init(dut):
     def counter(name):
         def heard(record):
             flits[name] += 1
-            if name == "a" and flits["a"] == 2 and flits["b"] and dropped["cycle"] is None:
+            if flits["a"] >= 2 and flits["b"] and dropped["cycle"] is None:
+                assert flits["a"] <= env.classes, f"end a sent {flits['a']} flits before end b's first"
                 dropped["cycle"] = env.cycle
                 env.directions["a"].lane_down(1, 200)
         return heard

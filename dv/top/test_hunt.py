@@ -82,8 +82,8 @@ def test_hunt_link_en_toggle(build):
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="the power manager checker idle_messages_hold_new fires after a RETRAIN_REQ "
-                   "written while idle is enabled, at LANES 16 seed 1 and LANES 8 seed 2")
+@pytest.mark.xfail(strict=False, reason="at seed 1 an end sends a new data flit after its IDLE_ACK (LANES 16), "
+                   "WIDTH_REQ after its IDLE_ACK (LANES 8) or a flit with a wrong CRC or parity (LANES 4)")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)
@@ -99,11 +99,7 @@ def test_hunt_width_fault_builds(build, fault):
 @pytest.mark.long
 @pytest.mark.parametrize("fault", IDLE_FAULTS)
 @pytest.mark.parametrize("build", LANE_BUILDS[1:])
-def test_hunt_idle_fault_builds(request, build, fault):
-    if fault == "crc_entry":
-        request.applymarker(pytest.mark.xfail(
-            strict=False, reason="the power manager checker idle_messages_hold_new fires at end b after a retrain "
-            "from IDLE_ENTRY at LANES 8 and 4"))
+def test_hunt_idle_fault_builds(build, fault):
     run("hunt_idle_fault", build, JJ_FAULT=fault)
 
 

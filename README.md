@@ -41,7 +41,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make lint` | Verilator `-Wall` and slang on every build in `BUILDS` |
 | `make elab` | Yosys read_slang on the builds in `ELAB_BUILDS`, then checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level cocotb tests through pytest, without the long runs |
-| `make coverage` | Merges and reports line, branch and functional coverage of the runs made with `JJ_COVERAGE=1`, and fails below 90% of lines or branches in any unit |
+| `make coverage` | Merges and reports line, branch and functional coverage of the runs made with `JJ_COVERAGE=1` (the runs of `make test`, `make long` or both, chosen with `COVERAGE_RUNS`), and fails below 90% of lines or branches in any unit |
 | `make formal` | SymbiYosys proofs of `dv/formal`, each with a time limit, failing on any proof that fails or is not decided |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests that must catch them |
 | `make long` | Longer top-level runs, among them the long random run with errors, skew and lost lanes and the width runs at LANES 16, 8 and 4, not part of CI |
@@ -50,6 +50,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
 | `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
+| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of one top-level test as that netlist in Verilator, not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
@@ -96,16 +97,20 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| First WIDTH_REQ of a widening after a wake | `test_width_idle_coincide` and its long runs are expected failures. In the widening from x8 to x16 that follows the wake, the first WIDTH_REQ flit can start before the returning lanes end their first training sequence (one word slot early at end a as requester, and with no complete sequence at end b as responder in the coverage build of CI), where section 8.3 of the specification asks for a complete sequence first. The other width tests meet the rule, which the channel model checks in every width test. |
-| Layout (`make pnr`) | Built and run in part. At 4-64-4, jj_power_mgr, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_reset_sync and jj_clock_gate are routed with no DRC violation and meet setup and hold at WC and BC, and each passes `make gls`. jj_replay_buf stops in clock tree synthesis on hold at its macro data pins (2,139 endpoints, worst -230 ps, hold buffer limit reached), because its write data runs from the unit's ports straight to the macros. This is the first attempt, and no RTL fix was made. The other nine units are not laid out yet, and jj_tx_packer and jj_flit_builder must first be split at their submodules, which the config does not yet take as units. See `syn/README.rst`, section 9. |
-| Hold at the fast corner | `make synth` now times both corners. `make synth-u_replay_buf.4-64-4` misses hold at FF by 5.3 ps on the same macro data inputs, so `make synth` fails. The whole block has not been run through `make synth` on this version, so the setup figure of section 3 is that of the previous version. |
-| Formal | `make formal` runs five proofs and one bounded check. The FEC decoder proofs (single-symbol correction, syndrome table) are undecided after 900 s and are kept out of the target. The reorder buffer is checked to a depth of 10 cycles only, because its PDR proof did not finish in 11 minutes, so the release progress bound is not reached. The CRC proof covers 125 of 1,952 single-bit spans, with the full table compared against a bitwise CRC when the harness is built. The replay buffer rules (no overwrite of an unacknowledged entry, a selective resend names a live entry) and the clock-gate enables of the FEC, lane and sleep gates are not proved. See `doc/formal.rst`. |
-| Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
-| Short WAKE at 8 sequences | WAKE counts a fixed 8 sequences after both receivers report alignment, with no register field. TRAIN and RETRAIN keep 64 sequences. By reading, the first sequence end that an end counts can close a sequence already partly sent, so TRAIN and RETRAIN may send 63 whole sequences after alignment where section 5.5 of the specification asks for 64. The retrain test training_length passes, and TRAIN was not measured. |
-| Abandoned width change | A transmitter that abandons a change because every grant was lost leaves the far receiver armed until the next WIDTH_REQ or a retrain, and that receiver answers every IDLE_REQ with IDLE_NAK meanwhile. No test covers this case. |
+| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors fail at seed 1 on this version and are expected failures. At LANES 4 end b puts a flit on the wire whose CRC or RS parity is wrong (wire flit 3711, a null flit carrying a message), at LANES 8 end b sends WIDTH_REQ after its IDLE_ACK, and at LANES 16 end a sends a new data flit two flits after its IDLE_ACK. Sections 8 and 9 of the specification forbid the last two, and every flit must leave sealed. The causes are not found. The short run of the same test in CI passes at LANES 16, seeds 1 to 3. |
+| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Six units passed at earlier commits and keep their rows. Port delays are now referred to a flop's clock arrival, so an input-fed flop is no longer held to the whole insertion delay, and jj_rx_unpack and jj_replay_buf pass clock tree synthesis with no or few hold repairs (jj_replay_buf had failed there, the first attempt). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
+| Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
+| Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
+| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, APB crossing and the gate enables. The reorder buffer is checked to 20 steps only, because PDR did not finish in 20 minutes, so its release progress bound is not reached. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
+| First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
+| Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
+| Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. A sequence under way when the conditions come true does not count. `training_sequences` checks TRAIN and RETRAIN exactly on the wire, and WAKE only against a lower bound on when the far ALIGNED mark arrived. |
+| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. By reading, a WIDTH_REQ for a wider width that arrives while an earlier grant waits to be sent can let that grant go out before the returning lanes are aligned. No test reaches this case. |
+| Coverage of functions | Verilator 5.052 records no hit for an arm of a function whose only statement is a return (`window_of`, `own_depth`, `width_clamp`, `gf_mul`), although the tests run it, so those arms stay listed as misses and set the lowest unit figures. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
+| Counters after lost lanes and a cut flit | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. The specification now counts a transmitted flit at its first word slot, so a flit cut by LINK_EN = 0 counts, and `test_hunt_link_en_toggle` still accepts up to one more count for each cut flit rather than the exact figure. |
 | Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
 | Credit limit check | The credit manager checks the limit of 1,020 outstanding credits before the consumption of the same cycle, so it can refuse a CREDIT message that would fit after it. The specification does not say which order applies. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Checkers at time zero | Every unit checker arms at its first reset. The checker of the RAM wrapper has no reset input and arms at its first clock edge, so a testbench that clocks a RAM before reset can still fire it. |
-| Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are tested on the register block alone, not in the running link. |
+| Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
