@@ -82,8 +82,8 @@ def test_hunt_link_en_toggle(build):
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="at seed 1 an end sends a new data flit after its IDLE_ACK (LANES 16), "
-                   "WIDTH_REQ after its IDLE_ACK (LANES 8) or a flit with a wrong CRC or parity (LANES 4)")
+@pytest.mark.xfail(strict=False, reason="at seed 1 a stale IDLE_ACK after a wake is followed by data (LANES 16) "
+                   "or WIDTH_REQ (LANES 8), and a retrain in a countdown sends the switch slot at the old width (LANES 4)")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)

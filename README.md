@@ -97,7 +97,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors fail at seed 1 on this version and are expected failures. At LANES 4 end b puts a flit on the wire whose CRC or RS parity is wrong (wire flit 3711, a null flit carrying a message), at LANES 8 end b sends WIDTH_REQ after its IDLE_ACK, and at LANES 16 end a sends a new data flit two flits after its IDLE_ACK. Sections 8 and 9 of the specification forbid the last two, and every flit must leave sealed. The causes are not found. The short run of the same test in CI passes at LANES 16, seeds 1 to 3. |
+| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors fail at seed 1 on this version and are expected failures. At LANES 8 and 16 a responder in IDLE_ENTRY that is woken by the far end's retrain keeps IDLE_ACK wanted through WAKE, so a stale IDLE_ACK goes out after the CREDIT burst, and its WIDTH_REQ (LANES 8) or held data (LANES 16) follows it. Section 9.1 repeats IDLE_ACK only until the responder leaves IDLE_ENTRY, and a far end asking again would take the stale answer. At LANES 4 a RETRAIN_REQ arrives after the countdown headers of a widening have placed the switch flit, the countdown is dropped at once, and the switch slot goes out at the old width carrying RETRAIN, which the far end frames at the new width. Sections 8.4 and 10.2 conflict on this case, and the specification must settle it first. Both causes were found after this version was tested and are not fixed in it. An end woken this way also runs the 8-sequence wake training while the far end runs its 64-sequence retrain, which sections 9.3 and 10.2 do not settle. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Six units passed at earlier commits and keep their rows. Port delays are now referred to a flop's clock arrival, so an input-fed flop is no longer held to the whole insertion delay, and jj_rx_unpack and jj_replay_buf pass clock tree synthesis with no or few hold repairs (jj_replay_buf had failed there, the first attempt). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
 | Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
