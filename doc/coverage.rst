@@ -125,29 +125,29 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on the RTL of this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (166 coverage files), and hold no run of ``make long``. In that run the unit test of the flit builder did not build with coverage, because a checker expression of the RS encoder was refused, which has been fixed since, so the flit builder figures come from the top-level runs alone. The tests added since that run (section 6) are not in these figures.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on the RTL of this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (206 coverage files), and hold no run of ``make long``. In that run ``test_retrain_in_init`` failed before its lane drop, because of the timing of its trigger, which has been fixed since, so the retrain from INIT (``jj_power_mgr``, the branch listed in section 4 with no reason) is not in these figures.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
 ======================  ============  ======  ============  ========
-TX slot packer          209 of 209    100.0   80 of 80      100.0
+TX slot packer          206 of 206    100.0   80 of 80      100.0
 Credit manager          70 of 70      100.0   8 of 8        100.0
 Flit builder            34 of 34      100.0   16 of 16      100.0
 Message scheduler       74 of 74      100.0   22 of 22      100.0
 Replay and retry        29 of 32      90.6    36 of 36      100.0
-Lane transmit           60 of 60      100.0   42 of 42      100.0
+Lane transmit           61 of 61      100.0   44 of 44      100.0
 Lane receive            110 of 110    100.0   84 of 86      97.7
 FEC decoder             30 of 30      100.0   16 of 16      100.0
 RX checker              68 of 68      100.0   41 of 42      97.6
 Reorder buffer          125 of 125    100.0   86 of 86      100.0
-Power and link manager  217 of 220    98.6    183 of 192    95.3
+Power and link manager  219 of 222    98.6    189 of 196    96.4
 Registers and counters  82 of 82      100.0   121 of 122    99.2
 Top level               18 of 18      100.0   4 of 4        100.0
 Common                  120 of 124    96.8    24 of 26      92.3
-Whole design            1246 of 1256  99.2    763 of 778    98.1
+Whole design            1246 of 1256  99.2    771 of 784    98.3
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 25 uncovered items, 5 are unreachable by design and 20 are reachable. The figures count every item, waived or not. The lowest units, replay and retry at 90.6 % of lines and common at 92.3 % of branches, are held there by function arms that run without a recorded hit (section 4), and no test can raise them.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 23 uncovered items, 5 are unreachable by design and 18 are reachable. The figures count every item, waived or not. The lowest units, replay and retry at 90.6 % of lines and common at 92.3 % of branches, are held there by function arms that run without a recorded hit (section 4), and no test can raise them.
 
 4 Uncovered lines and branches
 ==============================
@@ -157,25 +157,23 @@ Every line and branch that no run of section 3 hit is listed in the table below.
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 File                      Lines    Items             Reason
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
-rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, runs without a recorded hit: test_sw_width_out_of_range writes SW_WIDTH codes 0 and 7, and the link takes x2 and LANES, but an arm that ends in a return statement records no hit in this Verilator version
+rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, runs without a recorded hit: test_sw_width_out_of_range writes SW_WIDTH codes 0 and 7, and the link takes x2 and LANES, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
 rtl/common/jj_pkg.sv      381-382  line              Unreachable: gf_exp has no caller in the design
-rtl/common/jj_pkg.sv      391      branch if         Reachable, runs without a recorded hit: the package testbench passes zero operands to gf_mul, but an arm that ends in a return statement records no hit in this Verilator version
+rtl/common/jj_pkg.sv      391      branch if         Reachable, runs without a recorded hit: the package testbench passes zero operands to gf_mul, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
 rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
-rtl/ctrl/jj_idle_ctl.sv   225      branch if         Reachable, hit since by test_idle_req_repeat: an IDLE_REQ checked after the answer has agreed
-rtl/ctrl/jj_power_mgr.sv  119-120  line              Reachable, runs without a recorded hit: the arm runs in every build at DEPTH 256, but an arm that ends in a return statement records no hit in this Verilator version
-rtl/ctrl/jj_power_mgr.sv  121      branch if         Reachable, not yet tested: needs a build with DEPTH 128 at the top level, which only make long has, and an arm that ends in a return statement records no hit in this Verilator version
-rtl/ctrl/jj_power_mgr.sv  374      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
-rtl/ctrl/jj_power_mgr.sv  581      branch cond_then  Reachable, hit since by test_retrain_in_init: a retrain started in INIT, which returns to INIT
-rtl/ctrl/jj_power_mgr.sv  584      line              Unreachable: the eight states fill the 3-bit state register
-rtl/ctrl/jj_power_mgr.sv  658      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
-rtl/ctrl/jj_power_mgr.sv  686      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
+rtl/ctrl/jj_power_mgr.sv  119-120  line              Reachable, runs without a recorded hit: the arm runs in every build at DEPTH 256, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
+rtl/ctrl/jj_power_mgr.sv  121      branch if         Reachable, not yet tested: needs a build with DEPTH 128 at the top level, which only make long has, and an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
+rtl/ctrl/jj_power_mgr.sv  375      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  589      branch cond_then  Reachable, not yet tested
+rtl/ctrl/jj_power_mgr.sv  592      line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_power_mgr.sv  667      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
+rtl/ctrl/jj_power_mgr.sv  716      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
 rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_width_ctl.sv  345      branch cond_then  Reachable, hit since by test_width_req_current: a WIDTH_REQ for the width already in use, granted without a change
-rtl/ctrl/jj_width_ctl.sv  358      branch else       Reachable, not yet tested: the 20-bit alignment timer saturates only with TRAIN_TIMEOUT 0 and returning lanes that never align
+rtl/ctrl/jj_width_ctl.sv  330      branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
 rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
 rtl/rx/jj_lane_rx.sv      314      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
 rtl/rx/jj_rx_check.sv     235      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it
-rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so each arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version
+rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so the arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They are listed as reachable and counted as misses, because no run records them. Written with a result variable, they would be measured, and that is a change of the RTL.
@@ -187,103 +185,103 @@ The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. T
 5 Functional coverage results
 =============================
 
-The functional bins were counted over the 97 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 82 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over the 133 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  ======
 Bin                                   Hits
 ====================================  ======
-credit.class0_zero_while_other_flows  17
-credit.class1_zero_while_other_flows  11
-credit.class2_zero_while_other_flows  10
-credit.class3_zero_while_other_flows  10
-header.ack_wrap                       32
-header.credit_wrap.class0             33
-header.credit_wrap.class1             32
-header.credit_wrap.class2             26
-header.credit_wrap.class3             21
-header.received.CREDIT                539846
-header.received.IDLE_ACK              521
-header.received.IDLE_NAK              14
-header.received.IDLE_REQ              73
-header.received.INIT_DONE             423
-header.received.NOP                   miss
-header.received.RETRAIN               32
-header.received.RETRY_GO_BACK         29
-header.received.RETRY_SELECTIVE       159
-header.received.WIDTH_GRANT           98
-header.received.WIDTH_REQ             113
-header.received.WIDTH_SWITCH          2909
-header.sent.CREDIT                    541264
-header.sent.IDLE_ACK                  522
-header.sent.IDLE_NAK                  14
-header.sent.IDLE_REQ                  73
-header.sent.INIT_DONE                 425
+credit.class0_zero_while_other_flows  31
+credit.class1_zero_while_other_flows  35
+credit.class2_zero_while_other_flows  24
+credit.class3_zero_while_other_flows  22
+header.ack_wrap                       72
+header.credit_wrap.class0             93
+header.credit_wrap.class1             85
+header.credit_wrap.class2             59
+header.credit_wrap.class3             42
+header.received.CREDIT                956340
+header.received.IDLE_ACK              883
+header.received.IDLE_NAK              37
+header.received.IDLE_REQ              131
+header.received.INIT_DONE             595
+header.received.NOP                   24
+header.received.RETRAIN               49
+header.received.RETRY_GO_BACK         49
+header.received.RETRY_SELECTIVE       353
+header.received.WIDTH_GRANT           165
+header.received.WIDTH_REQ             214
+header.received.WIDTH_SWITCH          4951
+header.sent.CREDIT                    959597
+header.sent.IDLE_ACK                  890
+header.sent.IDLE_NAK                  37
+header.sent.IDLE_REQ                  135
+header.sent.INIT_DONE                 597
 header.sent.NOP                       miss
-header.sent.RETRAIN                   34
-header.sent.RETRY_GO_BACK             29
-header.sent.RETRY_SELECTIVE           166
-header.sent.WIDTH_GRANT               98
-header.sent.WIDTH_REQ                 113
-header.sent.WIDTH_SWITCH              2979
-idle.crossing_retry                   1
-idle.crossing_width                   2
-idle.entry                            84
-idle.nak                              14
-idle.sleep                            78
-idle.wake.packer_busy                 17
-idle.wake.phy_wake_det                25
+header.sent.RETRAIN                   51
+header.sent.RETRY_GO_BACK             49
+header.sent.RETRY_SELECTIVE           363
+header.sent.WIDTH_GRANT               199
+header.sent.WIDTH_REQ                 215
+header.sent.WIDTH_SWITCH              5024
+idle.crossing_retry                   2
+idle.crossing_width                   166
+idle.entry                            142
+idle.nak                              37
+idle.sleep                            132
+idle.wake.packer_busy                 35
+idle.wake.phy_wake_det                48
 idle.wake.retrain_req                 2
 idle.wake.return_pending              3
-idle.wake.tx_tvalid                   15
-idle.wake.tx_wake                     9
-packet.length_4KiB                    1176
-packet.length_64B                     6805
-packet.length_mix                     16591
-retrain.crc_hit                       7
-retrain.health_hit                    3
-retrain.lane_lost                     13
-retrain.retrain_req                   13
+idle.wake.tx_tvalid                   33
+idle.wake.tx_wake                     20
+packet.length_4KiB                    2722
+packet.length_64B                     10935
+packet.length_mix                     33715
+retrain.crc_hit                       10
+retrain.health_hit                    4
+retrain.lane_lost                     22
+retrain.retrain_req                   17
 retrain.retrain_rx                    4
-retrain.ts_in_flits                   19
-retry.go_back.beyond_window           miss
+retrain.ts_in_flits                   26
+retry.go_back.beyond_window           2
 retry.go_back.rob_full                miss
-retry.go_back.second_loss             7
-retry.go_back.table_full              20
+retry.go_back.second_loss             14
+retry.go_back.table_full              31
 retry.go_back.timer                   2
-retry.holes_tracked.1                 5412
-retry.holes_tracked.2                 2163
-retry.holes_tracked.3                 1398
-retry.holes_tracked.4                 320
-retry.retransmission_lost.go_back     58
-retry.retransmission_lost.selective   11
-retry.selective_repeated              17
-seq.sent_1023                         28
-seq.wrap_to_0                         28
-width.countdown_header_lost           70
-width.fail                            1
-width.lanes16.x16_to_x2               5
-width.lanes16.x16_to_x4               15
-width.lanes16.x16_to_x8               13
-width.lanes16.x2_to_x16               6
+retry.holes_tracked.1                 14752
+retry.holes_tracked.2                 3544
+retry.holes_tracked.3                 1860
+retry.holes_tracked.4                 1127
+retry.retransmission_lost.go_back     81
+retry.retransmission_lost.selective   32
+retry.selective_repeated              33
+seq.sent_1023                         65
+seq.wrap_to_0                         65
+width.countdown_header_lost           73
+width.fail                            4
+width.lanes16.x16_to_x2               6
+width.lanes16.x16_to_x4               20
+width.lanes16.x16_to_x8               30
+width.lanes16.x2_to_x16               11
 width.lanes16.x2_to_x4                3
-width.lanes16.x2_to_x8                2
-width.lanes16.x4_to_x16               7
-width.lanes16.x4_to_x2                7
+width.lanes16.x2_to_x8                4
+width.lanes16.x4_to_x16               15
+width.lanes16.x4_to_x2                13
 width.lanes16.x4_to_x8                6
-width.lanes16.x8_to_x16               6
-width.lanes16.x8_to_x2                2
-width.lanes16.x8_to_x4                6
+width.lanes16.x8_to_x16               14
+width.lanes16.x8_to_x2                3
+width.lanes16.x8_to_x4                15
 width.lanes4.x2_to_x4                 6
 width.lanes4.x4_to_x2                 7
-width.lanes8.x2_to_x4                 miss
-width.lanes8.x2_to_x8                 miss
+width.lanes8.x2_to_x4                 1
+width.lanes8.x2_to_x8                 1
 width.lanes8.x4_to_x2                 1
 width.lanes8.x4_to_x8                 1
-width.lanes8.x8_to_x2                 miss
+width.lanes8.x8_to_x2                 2
 width.lanes8.x8_to_x4                 3
 ====================================  ======
 
-The bins that were missed are listed in the table below with their reasons and with the tests added since that hit them.
+The bins that the previous version missed are listed in the table below with their reasons and the tests that hit them since.
 
 =====================================  ===============================================================
 Bin                                    Reason

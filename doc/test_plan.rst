@@ -290,8 +290,8 @@ hunt_wrap_retry            Losses at the sequence wrap on successive laps: four 
                            at 1023 asked for twice and then taken by a go-back, and a
                            retrain whose walk crosses the wrap, each with its exact
                            RETRY messages and GO_BACK, at the default build and 4-64-2
-hunt_abandoned_grant       Every WIDTH_GRANT of a widening lost until WIDTH_FAIL, then   Written, expected
-                           an idle request that must reach SLEEP and a widening that     failure
+hunt_abandoned_grant       Every WIDTH_GRANT of a widening lost until WIDTH_FAIL, then   Written
+                           an idle request that must reach SLEEP and a widening that
                            must go through
 hunt_adv_retrain           CREDIT_ADV lowered in ACTIVE, the grant kept across a         Written
                            retrain and a sleep and wake, and the new value granted

@@ -58,11 +58,6 @@ def test_hunt_wrap_retry(build):
     run("hunt_wrap_retry", build)
 
 
-# Section 8.1 ends a change when it is abandoned, so section 9.1 lets the far
-# receiver answer IDLE_ACK. It answers IDLE_NAK instead until the next
-# WIDTH_REQ or a retrain, as the README lists among the known issues.
-@pytest.mark.xfail(strict=False, reason="the far receiver of a widening abandoned without a grant answers every "
-                   "IDLE_REQ with IDLE_NAK, so the link never sleeps")
 def test_hunt_abandoned_grant():
     run("hunt_abandoned_grant")
 

@@ -75,9 +75,9 @@ The figures below were measured by the make target named in each row, on this ve
 | Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 195 cycles mean, 254 cycles max (own lanes enabled 12, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 160, last training word to the flit 5) | `make measure` |
 | Setup and hold slack at 533 MHz, slow corner, whole `jj_dll` at 16-256-4 with its RAM macros, previous version | met | setup 48.1 ps, hold 13.0 ps, 683,017 cells with 64 macros | `make synth` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, jj_replay_buf, jj_rx_unpack and jj_fec_dec failed at earlier commits (the first two now pass clock tree synthesis on hold), 4 units and 5 parts not laid out (`syn/README.rst`, section 9) | `make pnr` |
-| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 90.6% of lines (replay and retry) and 92.3% of branches (common), whole design 99.2% and 98.1% | `make coverage` |
-| Functional bins, `make test` | every bin hit or listed with its reason | 82 of 89 hit, the misses listed in the Juja-DLL Coverage, section 5 | `make coverage` |
-| Proofs | decided within the limit of each | 5 proofs and 1 bounded check pass in 212 s on 2 jobs, the FEC decoder proofs undecided and kept out | `make formal` |
+| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 90.6% of lines (replay and retry) and 92.3% of branches (common), whole design 99.2% and 98.3% | `make coverage` |
+| Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
+| Proofs | decided within the limit of each | 21 runs (proofs, cover runs and the bounded reorder check) pass in 218 s on 4 jobs | `make formal` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
