@@ -114,3 +114,4 @@ The items below are open in this version. Each has its reason.
 | Checkers at time zero | Every unit checker arms at its first reset. The checker of the RAM wrapper has no reset input and arms at its first clock edge, so a testbench that clocks a RAM before reset can still fire it. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
+| CI time | The CI of a landing aims at under 45 minutes on this machine. The last measured CI run of the previous version took 55 minutes. In this version the link testbench builds take half the machine and the proofs run four at a time. Its local `.ci/run` shared the machine with two layout runs and other simulations, took 45 minutes for `make test` alone, and was not timed on an idle machine, so the target is not shown as met. |
