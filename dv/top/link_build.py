@@ -16,11 +16,10 @@ HERE = Path(__file__).resolve().parent
 if str(ROOT / "dv" / "common") not in sys.path:
     sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-from runner import gate_sources  # noqa: E402
+from runner import COVERAGE_ARGS, coverage_on, gate_sources, run_set  # noqa: E402
 
 TOPLEVEL = "jj_link_tb"
 DEFAULT_SEED = 1
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 class SimulationFailed(Exception):
@@ -39,16 +38,6 @@ def file_list(name):
         if entry and not entry.startswith("+"):
             sources.append(ROOT / entry)
     return sources
-
-
-def coverage_on():
-    return os.environ.get("JJ_COVERAGE", "0") not in ("", "0")
-
-
-def run_set():
-    """Prefix that names the make target of a run, so make coverage can tell them apart."""
-    name = os.environ.get("JJ_RUN_SET", "")
-    return f"make_{name}-" if name in ("test", "long") else ""
 
 
 def build_name(lanes, depth_a, depth_b, classes):
