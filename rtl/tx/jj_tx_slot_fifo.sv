@@ -85,17 +85,16 @@ module jj_tx_slot_fifo
   // ROWS slots.
 
   // Banks below the head bank read the row after the head row
-  logic [BANKS-1:0] read_wrap;
+  row_t read_row[BANKS];
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      read_wrap[b] = bank_t'(b) < head[BANK_BITS-1:0];
+      read_row[b] = head[PTR_BITS-1:BANK_BITS] + row_t'(bank_t'(b) < head[BANK_BITS-1:0]);
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     slot_t store[ROWS];
-    row_t read_row;
 
     always_ff @(posedge clk) begin
       for (int r = 0; r < ROWS; r++) begin
@@ -105,8 +104,7 @@ module jj_tx_slot_fifo
       end
     end
 
-    assign read_row = head[PTR_BITS-1:BANK_BITS] + row_t'(read_wrap[b]);
-    assign read_data[b*SLOT_BITS+:SLOT_BITS] = store[read_row];
+    assign read_data[b*SLOT_BITS+:SLOT_BITS] = store[read_row[b]];
   end
 
 endmodule
