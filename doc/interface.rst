@@ -395,7 +395,7 @@ Credits are counted per class in units of 64 bytes (four slots). Each end keeps 
 
 When a packet's first slot is delivered on the RX stream (the beat is taken with rx_tvalid and rx_tready high), the credits of the whole packet are added to the held count of its class. A delivery that raises a held count above the advertised total of its class is a protocol error and raises the PROTOCOL interrupt. A packet later cut by an abort beat stays in the held count, and the transaction layer releases its credits when it discards it. A release on rx_credit_release lowers the held count and raises the returned count by the same amount.
 
-The receiver sends the returned count of each class as CREDIT value floor(returned / 4) mod 256. Up to 3 credits per class can therefore wait for the next unit of 4. At link-up (entry to INIT) the returned count of class c starts at CREDIT_ADV[c] less the held count of class c, or at zero if the held count is larger, and the consumed count and limit start at zero. The first CREDIT of class c that the transmitter receives after link-up sets its limit to 4v. Each later CREDIT of value v adds 4 x ((v - v_last) mod 256) to the limit, where v_last is the previous value received for that class. A CREDIT that would make the available credits of a class exceed 1,020 is a protocol error. It adds nothing to the limit and raises the PROTOCOL interrupt, and its value still becomes v_last. A CREDIT for a class at or above CLASSES is ignored.
+The receiver sends the returned count of each class as CREDIT value floor(returned / 4) mod 256. Up to 3 credits per class can therefore wait for the next unit of 4. At link-up (entry to INIT) the returned count of class c starts at CREDIT_ADV[c] less the held count of class c, or at zero if the held count is larger, and the consumed count and limit start at zero. The first CREDIT of class c that the transmitter receives after link-up sets its limit to 4v. Each later CREDIT of value v adds 4 x ((v - v_last) mod 256) to the limit, where v_last is the previous value received for that class. A CREDIT that would make the available credits of a class exceed 1,020 is a protocol error. The check is made after the consumption of the same cycle, so the available credits compared with 1,020 are the new limit less the consumed count including any packet that takes credits in that cycle. It adds nothing to the limit and raises the PROTOCOL interrupt, and its value still becomes v_last. A CREDIT for a class at or above CLASSES is ignored.
 
 The advertised total per class is 0 to 1,020 credits, so that the difference between two received values never exceeds 255 units. A class that carries 4 KiB packets must advertise at least 67 credits, because up to 3 credits can be held back and the largest packet needs 64. A class that advertises 0 carries no packets. CREDIT_ADV takes effect at the next link-up, and software must not lower it below the class's CREDIT_HELD value while the link is down.
 
@@ -662,7 +662,9 @@ On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on
 
 Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt, the transmitter when the switch flit goes onto the wire and the receiver when its destriper changes to the new width.
 
-A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width. A retrain or link-down during a countdown abandons the change, and the transmitter trains at the width in force on the wire at that moment. The transmitter then stops its countdown, and at most one more header carries WIDTH_SWITCH.
+A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width.
+
+Once the transmitter has stamped countdown 31, the far receiver may have placed the switch flit, so the switch flit must go onto the wire at the new width. A retrain trigger (section 10.1) of any kind that arises from that stamp until the switch flit is on the wire is therefore held. The countdown runs to its end, the switch flit is sent at the new width, and the retrain then starts as in section 10.2, with the new width in the training words. An end that starts the retrain on its own triggers stamps RETRAIN into the switch flit or a later wire flit. A retrain trigger that arises after the grant and before countdown 31 is stamped abandons the change, and the transmitter trains at the old width. A link-down abandons the change at once, whatever the countdown. A held retrain delays training by at most 38 wire flits (7 of alignment and 31 of countdown), which is far below TRAIN_TIMEOUT.
 
 9 Low-power idle
 ================
@@ -730,7 +732,7 @@ An end in INIT, ACTIVE or IDLE_ENTRY starts a retrain on any of the following:
 10.2 Retrain
 ------------
 
-An end that starts a retrain on its own triggers stamps RETRAIN into one wire flit, and sends training words from the flit boundary after that flit. An end that saw the far end's training words or RETRAIN starts training at the next flit boundary without sending RETRAIN. Either end raises phy_wake_req for the duration, so that a far end that is asleep wakes and joins the training. An end that enters RETRAIN counts it in RETRAINS and raises the RETRAIN interrupt.
+An end that starts a retrain on its own triggers stamps RETRAIN into one wire flit, and sends training words from the flit boundary after that flit. An end that saw the far end's training words or RETRAIN starts training at the next flit boundary without sending RETRAIN. A trigger that arises while the end's transmitter runs a countdown takes effect only after the switch flit (section 8.4). Either end raises phy_wake_req for the duration, so that a far end that is asleep wakes and joins the training. An end that enters RETRAIN counts it in RETRAINS and raises the RETRAIN interrupt.
 
 During the training sequence LIVE is 1. A far end whose words show LIVE = 0 has lost its state, and the end then takes its link down (section 10.3). When the sequence completes, every sequence number, stored flit, tracked hole and credit count is kept. Each transmitter starts a go-back walk at U, the first CLASSES headers carry every class's CREDIT, and the state returns to ACTIVE, or to INIT if the retrain began there. An idle agreement is dropped by a retrain and held data is then sent. A training timeout during a retrain is a link-down.
 
