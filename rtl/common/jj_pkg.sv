@@ -180,12 +180,15 @@ package jj_pkg;
   // Requested code held to x2 and the widest width of the build
   function automatic width_e width_clamp(input logic [WIDTH_CODE_BITS-1:0] code,
                                          input int unsigned lanes);
+    width_e width;
     if (code < WIDTH_CODE_BITS'(WIDTH_X2)) begin
-      return WIDTH_X2;
+      width = WIDTH_X2;
     end else if (code > WIDTH_CODE_BITS'($clog2(lanes))) begin
-      return width_e'($clog2(lanes));
+      width = width_e'($clog2(lanes));
+    end else begin
+      width = width_e'(code);
     end
-    return width_e'(code);
+    return width;
   endfunction
 
   // Lanes of a width, limited to the lanes of the build
@@ -378,24 +381,23 @@ package jj_pkg;
     return syn;
   endfunction
 
-  function automatic logic [7:0] gf_exp(input logic [7:0] power);
-    return GF_EXP[power];
-  endfunction
-
   function automatic logic [7:0] gf_log(input logic [7:0] value);
     return GF_LOG[value];
   endfunction
 
   function automatic logic [7:0] gf_mul(input logic [7:0] a, input logic [7:0] b);
     logic [8:0] sum;
+    logic [7:0] product;
     if (a == 8'd0 || b == 8'd0) begin
-      return 8'd0;
+      product = 8'd0;
+    end else begin
+      sum = 9'(GF_LOG[a]) + 9'(GF_LOG[b]);
+      if (sum >= 9'd255) begin
+        sum = sum - 9'd255;
+      end
+      product = GF_EXP[sum[7:0]];
     end
-    sum = 9'(GF_LOG[a]) + 9'(GF_LOG[b]);
-    if (sum >= 9'd255) begin
-      sum = sum - 9'd255;
-    end
-    return GF_EXP[sum[7:0]];
+    return product;
   endfunction
 
   // ==========================================================================

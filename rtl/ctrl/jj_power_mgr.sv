@@ -116,12 +116,15 @@ module jj_power_mgr
   // ==========================================================================
 
   function automatic depth_code_e own_depth();
+    depth_code_e code;
     if (DEPTH >= 256) begin
-      return DEPTH_256;
+      code = DEPTH_256;
     end else if (DEPTH >= 128) begin
-      return DEPTH_128;
+      code = DEPTH_128;
+    end else begin
+      code = DEPTH_64;
     end
-    return DEPTH_64;
+    return code;
   endfunction
 
   // ==========================================================================

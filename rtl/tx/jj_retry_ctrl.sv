@@ -63,11 +63,13 @@ module jj_retry_ctrl
   endfunction
 
   function automatic seq_t window_of(input depth_code_e code);
+    seq_t window;
     case (code)
-      DEPTH_128: return seq_t'(128);
-      DEPTH_256: return seq_t'(256);
-      default:   return seq_t'(64);
+      DEPTH_128: window = seq_t'(128);
+      DEPTH_256: window = seq_t'(256);
+      default:   window = seq_t'(64);
     endcase
+    return window;
   endfunction
 
   // ==========================================================================
