@@ -140,7 +140,8 @@ module jj_reset_tb;
   always #938 core_clk = ~core_clk;
   always #2667 apb_clk = ~apb_clk;
 
-  // Idle inputs
+  // Idle inputs, scan off
+  reg                   scan_en = 0;
   reg  [        2047:0] tx_tdata = 0;
   reg  [          15:0] tx_tkeep = 0;
   reg  [          15:0] tx_tsop = 0;
@@ -182,6 +183,7 @@ module jj_reset_tb;
       .core_rst_n(core_rst_n),
       .apb_clk(apb_clk),
       .apb_rst_n(apb_rst_n),
+      .scan_en(scan_en),
       .tx_tdata(tx_tdata),
       .tx_tkeep(tx_tkeep),
       .tx_tsop(tx_tsop),

@@ -140,6 +140,7 @@ module crc_pipe_prove
   jj_crc_pipe u_crc_pipe (
       .clk      (clk),
       .rst      (rst),
+      .scan_en  (1'b0),
       .in_valid (in_valid),
       .in_span  (span),
       .in_side  (1'b0),

@@ -31,6 +31,7 @@ module fec_outcome_prove
   jj_fec_dec u_fec_dec (
       .clk                (clk),
       .rst                (rst),
+      .scan_en            (1'b0),
       .rx                 (rx),
       .dec                (dec),
       .stage_en           (),

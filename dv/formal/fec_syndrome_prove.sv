@@ -85,6 +85,7 @@ module fec_syndrome_prove
   jj_fec_dec u_fec_dec (
       .clk                (clk),
       .rst                (rst),
+      .scan_en            (1'b0),
       .rx                 (rx),
       .dec                (dec),
       .stage_en           (),

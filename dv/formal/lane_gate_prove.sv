@@ -37,6 +37,7 @@ module lane_gate_prove
   ) u_lane_rx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (1'b0),
       .phy_rx_data   (phy_rx_data),
       .phy_rx_valid  (phy_rx_valid),
       .phy_rx_lane_up(phy_rx_lane_up),

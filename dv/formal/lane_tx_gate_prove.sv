@@ -31,6 +31,7 @@ module lane_tx_gate_prove
   ) u_lane_tx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (1'b0),
       .link_down     (link_down),
       .enc           (enc),
       .stamp         (stamp),

@@ -58,6 +58,7 @@ module reorder_buf_prove
   ) u_rob (
       .clk      (clk),
       .rst      (rst),
+      .scan_en  (1'b0),
       .link_down(link_down),
       .sleep_all(sleep_all),
       .store    (rob),

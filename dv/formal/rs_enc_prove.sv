@@ -114,6 +114,7 @@ module rs_enc_prove
   jj_rs_enc u_rs_enc (
       .clk      (clk),
       .rst      (rst),
+      .scan_en  (1'b0),
       .in_valid (in_valid),
       .in_span  (span),
       .en       (en),

@@ -18,6 +18,9 @@ module jj_link_tb #(
     input logic b_core_rst_n,
     input logic b_apb_rst_n,
 
+    // Scan enable of both ends, low except in the scan test
+    input logic scan_en,
+
     // End A streams, tuser carries the per-slot sideband
     input  logic [          2047:0] a_tx_tdata,
     input  logic [            15:0] a_tx_tkeep,
@@ -112,6 +115,7 @@ module jj_link_tb #(
       .core_rst_n       (a_core_rst_n),
       .apb_clk          (apb_clk),
       .apb_rst_n        (a_apb_rst_n),
+      .scan_en          (scan_en),
       .tx_tdata         (a_tx_tdata),
       .tx_tkeep         (a_tx_tkeep),
       .tx_tsop          (a_tx_tuser),
@@ -166,6 +170,7 @@ module jj_link_tb #(
       .core_rst_n       (b_core_rst_n),
       .apb_clk          (apb_clk),
       .apb_rst_n        (b_apb_rst_n),
+      .scan_en          (scan_en),
       .tx_tdata         (b_tx_tdata),
       .tx_tkeep         (b_tx_tkeep),
       .tx_tsop          (b_tx_tuser),

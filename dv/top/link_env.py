@@ -167,6 +167,7 @@ class LinkEnv:
     def __init__(self, dut, seed=None, delay=DEFAULT_DELAY, release_delay=(0, 40), beat_mode="random",
                  lengths=None, classes_used=None, exact_beats=True, check_sealed=True):
         self.dut = dut
+        dut.scan_en.value = 0
         lanes, depth_a, depth_b, classes = link_params()
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.rng = random.Random(self.seed)

@@ -10,6 +10,7 @@ module jj_crc_pipe
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     // Flit bits 1951:0 in, with side data carried alongside. in_valid must
     // come straight from a register, because it opens the first stage clock.
@@ -74,7 +75,7 @@ module jj_crc_pipe
     jj_clock_gate u_gate (
         .clk      (clk),
         .en       (stage_open[stage]),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(stage_clk[stage])
     );
   end

@@ -8,6 +8,7 @@ module jj_fec_dec
 (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     jj_rx_flit_if.dst  rx,
     jj_dec_flit_if.src dec,
@@ -93,14 +94,14 @@ module jj_fec_dec
   jj_clock_gate u_syndrome_gate (
       .clk      (clk),
       .en       (rx.valid),
-      .test_en  (1'b0),
+      .test_en  (scan_en),
       .clk_gated(stage_clk[0])
   );
 
   jj_clock_gate u_correct_gate (
       .clk      (clk),
       .en       (syn_engine_q),
-      .test_en  (1'b0),
+      .test_en  (scan_en),
       .clk_gated(stage_clk[1])
   );
 

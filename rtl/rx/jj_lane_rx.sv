@@ -9,6 +9,7 @@ module jj_lane_rx
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     input logic [LANES*WORD_BITS-1:0] phy_rx_data,
     input logic                       phy_rx_valid,
@@ -118,21 +119,21 @@ module jj_lane_rx
     jj_clock_gate u_lane_gate (
         .clk      (clk),
         .en       (lane_clk_en[lane]),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(lane_clk[lane])
     );
 
     jj_clock_gate u_rotate_gate (
         .clk      (clk),
         .en       (rotate_clk_en[lane]),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(rotate_clk[lane])
     );
 
     jj_clock_gate u_line_gate (
         .clk      (clk),
         .en       (line_clk_en[lane]),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(line_clk[lane])
     );
   end

@@ -13,6 +13,7 @@ module jj_reorder_buf
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
     input logic link_down,
 
     // Every bank asleep, from the power manager
@@ -230,7 +231,7 @@ module jj_reorder_buf
     jj_clock_gate u_clock_gate (
         .clk      (clk),
         .en       (skid_open),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(skid_clk)
     );
 
@@ -372,6 +373,7 @@ module jj_reorder_buf
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk           (clk),
+      .scan_en       (scan_en),
       .clear         (clear),
       .return_count  (return_count),
       .return_first  (return_first),

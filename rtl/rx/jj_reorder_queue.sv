@@ -11,6 +11,7 @@ module jj_reorder_queue
     localparam int unsigned HALVES     = 2
 ) (
     input logic clk,
+    input logic scan_en,
     input logic clear,
 
     // Bank reads returning now, the first from half return_first
@@ -81,7 +82,7 @@ module jj_reorder_queue
     jj_clock_gate u_clock_gate (
         .clk      (clk),
         .en       (free),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(entry_clk)
     );
 

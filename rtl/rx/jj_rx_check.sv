@@ -10,6 +10,7 @@ module jj_rx_check
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
     input logic link_down,
 
     // Timeouts in cycles
@@ -70,6 +71,7 @@ module jj_rx_check
   ) u_crc_pipe (
       .clk      (clk),
       .rst      (clear),
+      .scan_en  (scan_en),
       .in_valid (check_in),
       .in_span  (dec.flit[CRC_SPAN_BITS-1:0]),
       .in_side  (dec.flit[CRC_LSB+:CRC_BITS]),

@@ -15,6 +15,9 @@ module jj_dll
     input logic apb_clk,
     input logic apb_rst_n,
 
+    // Scan
+    input logic scan_en,
+
     // TX stream
     input  logic [        2047:0] tx_tdata,
     input  logic [          15:0] tx_tkeep,
@@ -104,7 +107,7 @@ module jj_dll
   jj_clock_gate u_datapath_gate (
       .clk      (core_clk),
       .en       (datapath_open),
-      .test_en  (1'b0),
+      .test_en  (scan_en),
       .clk_gated(datapath_clk)
   );
 
@@ -224,6 +227,7 @@ module jj_dll
   jj_flit_builder u_flit_builder (
       .clk         (datapath_clk),
       .rst         (rst),
+      .scan_en     (scan_en),
       .link_down   (link_down),
       .payload     (tx_payload.dst),
       .replay      (replay.builder),
@@ -279,6 +283,7 @@ module jj_dll
   ) u_lane_tx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (scan_en),
       .link_down     (link_down),
       .enc           (enc.dst),
       .stamp         (stamp.lane),
@@ -357,6 +362,7 @@ module jj_dll
   ) u_lane_rx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (scan_en),
       .phy_rx_data   (phy_rx_data),
       .phy_rx_valid  (phy_rx_valid),
       .phy_rx_lane_up(rx_lane_up),
@@ -372,6 +378,7 @@ module jj_dll
   jj_fec_dec u_fec_dec (
       .clk                (datapath_clk),
       .rst                (rst),
+      .scan_en            (scan_en),
       .rx                 (rx_flit.dst),
       .dec                (dec.src),
       .stage_en           (rx_fec_stage_en),
@@ -384,6 +391,7 @@ module jj_dll
   ) u_rx_check (
       .clk            (datapath_clk),
       .rst            (rst),
+      .scan_en        (scan_en),
       .link_down      (link_down),
       .hole_timeout   (retry_timeout),
       .go_back_timeout(goback_timeout),
@@ -405,6 +413,7 @@ module jj_dll
   ) u_reorder_buf (
       .clk      (datapath_clk),
       .rst      (rst),
+      .scan_en  (scan_en),
       .link_down(link_down),
       .sleep_all(datapath_sleep),
       .store    (rob.rob),

@@ -7,6 +7,7 @@ module jj_flit_builder
 (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     // Link state from the power manager
     input logic link_down,
@@ -101,6 +102,7 @@ module jj_flit_builder
   ) u_crc_pipe (
       .clk      (clk),
       .rst      (flush),
+      .scan_en  (scan_en),
       .in_valid (select_valid_q),
       .in_span  (select_span_q),
       .in_side  (select_replay_q),
@@ -118,6 +120,7 @@ module jj_flit_builder
   jj_rs_enc u_rs_enc (
       .clk      (clk),
       .rst      (flush),
+      .scan_en  (scan_en),
       .in_valid (crc_valid),
       .in_span  ({crc, crc_span}),
       .en       (rs_en),

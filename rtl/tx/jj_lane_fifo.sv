@@ -9,6 +9,7 @@ module jj_lane_fifo #(
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     // Emptied without pops
     input logic flush,
@@ -71,7 +72,7 @@ module jj_lane_fifo #(
     jj_clock_gate u_clock_gate (
         .clk      (clk),
         .en       (write_en),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(entry_clk)
     );
 

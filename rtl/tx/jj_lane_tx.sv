@@ -9,6 +9,7 @@ module jj_lane_tx
 ) (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     // Link state from the power manager
     input logic link_down,
@@ -138,6 +139,7 @@ module jj_lane_tx
   ) u_fifo (
       .clk       (clk),
       .rst       (rst),
+      .scan_en   (scan_en),
       .flush     (link_down),
       .in_valid  (enc.valid),
       .in_data   ({enc.replay, enc.flit}),
@@ -254,7 +256,7 @@ module jj_lane_tx
     jj_clock_gate u_clock_gate (
         .clk      (clk),
         .en       (clock_on[lane]),
-        .test_en  (1'b0),
+        .test_en  (scan_en),
         .clk_gated(lane_clk[lane])
     );
   end

@@ -8,6 +8,7 @@ module jj_rs_enc
 (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     // Flit bits 2015:0, header, payload and CRC. in_valid must come straight
     // from a register, because it opens the stage clock.
@@ -69,7 +70,7 @@ module jj_rs_enc
   jj_clock_gate u_gate (
       .clk      (clk),
       .en       (stage_open),
-      .test_en  (1'b0),
+      .test_en  (scan_en),
       .clk_gated(stage_clk)
   );
 

@@ -39,6 +39,7 @@ def random_span():
 @cocotb.test()
 async def random_spans(dut):
     """Random and corner spans with gaps and resets, side data carried."""
+    dut.scan_en.value = 0
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     pipe = deque([None] * STAGES, maxlen=STAGES)
     checked = 0
@@ -85,6 +86,7 @@ GATE_PATTERN = [1, 0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 1, 1, 1, 1, 0, 1, 0, 1, 0, 0, 1
 @cocotb.test()
 async def gated_stages(dut):
     """Every stage clock opens in time for isolated and back-to-back flits."""
+    dut.scan_en.value = 0
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst.value = 1
     dut.in_valid.value = 0

@@ -38,6 +38,7 @@ module jj_fec_dec_tb
   jj_fec_dec u_jj_fec_dec (
       .clk                (clk),
       .rst                (rst),
+      .scan_en            (1'b0),
       .rx                 (rx_port.dst),
       .dec                (dec_port.src),
       .stage_en           (stage_en),

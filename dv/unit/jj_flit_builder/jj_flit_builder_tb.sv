@@ -56,6 +56,7 @@ module jj_flit_builder_tb
   jj_flit_builder u_jj_flit_builder (
       .clk         (clk),
       .rst         (rst),
+      .scan_en     (1'b0),
       .link_down   (link_down),
       .payload     (payload_port.dst),
       .replay      (replay_port.builder),

@@ -114,6 +114,7 @@ module jj_lane_rx_tb
   ) u_lane_tx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (1'b0),
       .link_down     (1'b0),
       .enc           (enc),
       .stamp         (stamp),
@@ -131,6 +132,7 @@ module jj_lane_rx_tb
   ) u_lane_rx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (1'b0),
       .phy_rx_data   (phy_rx_data),
       .phy_rx_valid  (phy_rx_valid),
       .phy_rx_lane_up(phy_rx_lane_up),

@@ -78,6 +78,7 @@ module jj_lane_tx_tb
   ) u_lane_tx (
       .clk           (clk),
       .rst           (rst),
+      .scan_en       (1'b0),
       .link_down     (link_down),
       .enc           (enc),
       .stamp         (stamp),

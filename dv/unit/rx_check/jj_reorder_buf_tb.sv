@@ -59,6 +59,7 @@ module jj_reorder_buf_tb
   ) u_reorder_buf (
       .clk      (clk),
       .rst      (rst),
+      .scan_en  (1'b0),
       .link_down(link_down),
       .sleep_all(sleep_all),
       .store    (rob),

@@ -89,6 +89,7 @@ module jj_rx_check_tb
   ) u_rx_check (
       .clk            (clk),
       .rst            (rst),
+      .scan_en        (1'b0),
       .link_down      (link_down),
       .hole_timeout   (hole_timeout),
       .go_back_timeout(go_back_timeout),
@@ -113,6 +114,7 @@ module jj_rx_check_tb
   ) u_reorder_buf (
       .clk      (clk),
       .rst      (rst),
+      .scan_en  (1'b0),
       .link_down(link_down),
       .sleep_all(sleep_all),
       .store    (rob),
