@@ -44,6 +44,11 @@ LIBRARIES = [
     "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
 ]
 
+# The ICG cell's latch is a Liberty statetable, which Yosys does not read,
+# so the cell is kept as a black box and simulated from this model
+ICG_CELL = "ICGx1_ASAP7_75t_R"
+ICG_MODEL = ROOT / "syn" / "asap7_icg_model.v"
+
 # The macro as the platform's behavioural models describe it: a read in
 # every enabled cycle, old data on a write, unknown data when not enabled.
 # The platform model ORs the write data into the old word, which no RAM
@@ -114,6 +119,7 @@ def prepare(unit, build):
     script = f"""
 read_liberty -ignore_miss_func {libraries}
 read_liberty -lib {macro_lib}
+read_verilog -lib {ICG_MODEL}
 read_verilog {netlist}
 hierarchy -check -top {unit}
 flatten
@@ -127,6 +133,8 @@ write_verilog -noattr {gate / "netlist.v"}
     text = (gate / "netlist.v").read_text()
     if "fakeram7_64x256" in text:
         (gate / "macro.v").write_text(MACRO_MODEL)
+    if ICG_CELL in text:
+        (gate / "icg.v").write_text(ICG_MODEL.read_text())
 
     # Ports of the netlist, connected to the RTL ports by name
     header = re.search(rf"module {unit}_gate\s*\((.*?)\);", text, re.DOTALL)

@@ -69,7 +69,7 @@ def write_wrapper(gate, build):
 
 
 def prepare(build):
-    """Flat netlist of jj_dll with cell functions, macro model and wrapper."""
+    """Flat netlist of jj_dll with cell functions, macro and ICG models and wrapper."""
     netlists = unit_netlists(build)
     gate = BUILD_DIR / "gls-top" / build
     gate.mkdir(parents=True, exist_ok=True)
@@ -81,6 +81,7 @@ def prepare(build):
     script = f"""
 read_liberty -ignore_miss_func {libraries}
 read_liberty -lib {macro_lib}
+read_verilog -lib {gls.ICG_MODEL}
 read_verilog {" ".join(str(path) for path in netlists)}
 hierarchy -check -top jj_dll
 flatten
@@ -93,6 +94,7 @@ write_verilog -noattr {gate / "netlist.v"}
     subprocess.run(["yosys", "-q", "-l", str(gate / "yosys.log"), "-s", str(gate / "flatten.ys")],
                    check=True, env={**os.environ, "TMPDIR": "/tmp"}, stdout=subprocess.DEVNULL)
     (gate / "macro.v").write_text(gls.MACRO_MODEL)
+    (gate / "icg.v").write_text(gls.ICG_MODEL.read_text())
 
     write_wrapper(gate, build)
     (gate / "unit").write_text("jj_dll\n")
@@ -360,7 +362,7 @@ def reset_check(build, gate):
     (folder / "jj_reset_tb.v").write_text(reset_bench(build))
     compile_rc, compile_s, compile_mb = timed(
         ["iverilog", "-g2012", "-o", "reset.vvp", "-s", "jj_reset_tb", "jj_reset_tb.v",
-         str(gate / "netlist.v"), str(gate / "macro.v")], folder / "compile.log", folder)
+         str(gate / "netlist.v"), str(gate / "macro.v"), str(gate / "icg.v")], folder / "compile.log", folder)
     print(f"icarus compile: rc {compile_rc}, {compile_s:.0f} s, {compile_mb} MB")
     if compile_rc:
         raise SystemExit(f"netlist_sim: iverilog failed, see {folder / 'compile.log'}")

@@ -139,10 +139,12 @@ foreach {check delay ends} [list setup max {} hold min $other_ends macro_hold mi
   }
 }
 
-# Leaf cells with their area, macros counted apart
+# Leaf cells with their area, macros counted apart, and the enable pins of
+# the ICG cells
 set area 0.0
 set cells 0
 set macros 0
+set gate_pins {}
 foreach cell [get_cells -hierarchical *] {
   set lib_cell [get_property $cell liberty_cell]
   if {$lib_cell eq "NULL" || $lib_cell eq ""} {
@@ -153,6 +155,32 @@ foreach cell [get_cells -hierarchical *] {
   if {[get_name $lib_cell] eq $env(STA_MACRO)} {
     incr macros
   }
+  if {[string match ICG* [get_name $lib_cell]]} {
+    lappend gate_pins [get_pins [get_full_name $cell]/ENA]
+  }
+}
+
+# ============================================================================
+# Clock gates
+# ============================================================================
+
+# The enable of an ICG cell is timed by the cell's clock gating check. The
+# worst setup and hold path into the enable pins is reported, and a GATE
+# line gives the number of cells and the worst slack of each check.
+if {[llength $gate_pins]} {
+  report_checks -to $gate_pins -path_delay max -digits 1
+  report_checks -to $gate_pins -path_delay min -digits 1
+  set gate_slack {}
+  foreach delay {max min} {
+    set path_ends [find_timing_paths -to $gate_pins -path_delay $delay -group_path_count 1 \
+                     -endpoint_path_count 1]
+    if {[llength $path_ends]} {
+      lappend gate_slack [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+    } else {
+      lappend gate_slack none
+    }
+  }
+  puts [format "GATE %d %s %s" [llength $gate_pins] {*}$gate_slack]
 }
 
 # A netlist with no timed path of a kind reports none for that slack

@@ -54,22 +54,28 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
   fi
 done
 macro_lib=$nldm/$macro.lib
+
+# Cells kept out of mapping, as in the platform's DONT_USE_CELLS. The ICG
+# cell that the clock gate mapping instantiates is not touched by this.
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
 # ============================================================================
 # Elaboration
 # ============================================================================
 
-# The RTL RAM wrapper is swapped for its macro mapping. The units are the
-# children of jj_dll, listed largest first as instance and module name.
+# The RTL RAM wrapper and clock gate are swapped for their mappings to the
+# macro and the ICG cell. The units are the children of jj_dll, listed
+# largest first as instance and module name.
 elaborate() {
   grep -q '^rtl/common/jj_sram_sp.sv$' rtl/jj_dll.f
-  sed 's#^rtl/common/jj_sram_sp.sv$#syn/jj_sram_sp_macro.sv#' rtl/jj_dll.f >"$dir/files.f"
+  grep -q '^rtl/common/jj_clock_gate.sv$' rtl/jj_dll.f
+  sed -e 's#^rtl/common/jj_sram_sp.sv$#syn/jj_sram_sp_macro.sv#' \
+    -e 's#^rtl/common/jj_clock_gate.sv$#syn/jj_clock_gate_cell.sv#' rtl/jj_dll.f >"$dir/files.f"
   cat >"$dir/elab.ys" <<YOSYS
-read_liberty -lib $macro_lib
+read_liberty -lib $macro_lib ${libs[0]}
 read_slang -D SYNTHESIS -f $dir/files.f --top jj_dll -G LANES=$lanes -G DEPTH=$depth \
   -G CLASSES=$classes --best-effort-hierarchy -Werror=unconnected-port
-hierarchy -check -top jj_dll
+hierarchy -check -purge_lib -top jj_dll
 tee -q -o $dir/modules.txt ls
 write_rtlil $dir/design.il.tmp
 YOSYS
@@ -81,6 +87,13 @@ YOSYS
       END { for (unit in module) print size[unit], unit, module[unit] }' |
     sort -rn | awk '{ print $2, $3 }' >"$dir/units"
   [[ -s $dir/units ]]
+
+  # Every latch of the RTL is a clock gate, so a latch left here means that
+  # the ICG mapping was not read
+  if grep -q '^ *cell \$dlatch' "$dir/design.il.tmp"; then
+    echo "synth: the elaborated block holds a latch, the clock gate is not mapped to its cell" >&2
+    exit 1
+  fi
   mv "$dir/design.il.tmp" "$dir/design.il"
 }
 

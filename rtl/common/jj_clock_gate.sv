@@ -9,9 +9,9 @@ module jj_clock_gate (
     output logic clk_gated
 );
 
-  // This latch and AND gate model the integrated clock gate cell. Layout
-  // replaces the whole module with the PDK cell, so no latch of this module
-  // reaches the netlist.
+  // This latch and AND gate model the integrated clock gate cell. Synthesis
+  // and layout read syn/jj_clock_gate_cell.sv in its place, which holds the
+  // PDK cell, so no latch of this module reaches a netlist.
   logic enable_latched;
 
   always_latch begin

@@ -17,12 +17,16 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# A unit is read from the RTL, with the RAM wrapper swapped for its macro
-# mapping as in synthesis. A part of a unit is read from the netlist that
-# syn/pnr/part.py cut from the elaborated block (PART_NETLIST).
+# A unit is read from the RTL, with the RAM wrapper and the clock gate
+# swapped for their macro and ICG mappings as in synthesis. A part of a unit
+# is read from the netlist that syn/pnr/part.py cut from the elaborated
+# block (PART_NETLIST), which has both mappings already.
+JJ_MAPPED := $(patsubst rtl/common/jj_sram_sp.sv,syn/jj_sram_sp_macro.sv,\
+               $(patsubst rtl/common/jj_clock_gate.sv,syn/jj_clock_gate_cell.sv,\
+                 $(shell cat $(JJ_ROOT)/rtl/jj_dll.f)))
+
 ifeq ($(PART_NETLIST),)
-export VERILOG_FILES := $(addprefix $(JJ_ROOT)/,$(patsubst rtl/common/jj_sram_sp.sv,syn/jj_sram_sp_macro.sv,\
-                          $(shell cat $(JJ_ROOT)/rtl/jj_dll.f)))
+export VERILOG_FILES := $(addprefix $(JJ_ROOT)/,$(JJ_MAPPED))
 export VERILOG_TOP_PARAMS = LANES $(word 1,$(JJ_SIZE)) DEPTH $(word 2,$(JJ_SIZE)) \
                             CLASSES $(word 3,$(JJ_SIZE))
 else

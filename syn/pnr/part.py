@@ -104,6 +104,11 @@ def main():
     yosys(f"read_rtlil {out / 'unit.il'}; {script}; write_rtlil {out / 'part.il'}; "
           f"write_json {out / 'part.json'}", log)
 
+    # The elaboration maps every clock gate to the ICG cell, and the RTL has
+    # no other latch
+    if re.search(r"^ *cell \$dlatch ", (out / "part.il").read_text(), re.M):
+        raise SystemExit(f"part: {part} holds a latch, so its clock gates are not mapped to the ICG cell")
+
     # The flow reads the part from Verilog, where a memory written by bit
     # slices becomes a list of registers that its memory limit does not
     # see. The limit is therefore applied here, to the memories of the
