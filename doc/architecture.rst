@@ -297,7 +297,7 @@ Power is controlled by explicit enables. Each stage of the transmit CRC and RS e
 6 Clock gating
 ==============
 
-Every clock gate is a ``jj_clock_gate`` instance, a latch and an AND gate that layout replaces with the integrated clock gate cell of the PDK. Every gate enable comes from a register, so the gate sees a clean level from early in the cycle. The datapath gate sits at the root of the core clock tree, and the engine gates sit below it inside their units. Scan enables (``test_en``) are tied low in this version.
+Every clock gate is a ``jj_clock_gate`` instance. In simulation it is a latch and an AND gate. Synthesis and layout read a mapping in its place that instantiates the integrated clock gate cell of the PDK (``ICGx1_ASAP7_75t_R``), so the netlists hold no discrete latch, and the enable is timed by the cell's clock gating check (Juja-DLL Synthesis and Timing, section 2.1). Every gate enable comes from a register, so the gate sees a clean level from early in the cycle. The datapath gate sits at the root of the core clock tree, and the other gates sit below it or beside it inside their units.
 
 The gates, the register groups that they feed and their enables are listed in the table below.
 
@@ -316,6 +316,18 @@ FEC correct                    Corrected flit register              ``syn_engine
 (``u_correct_gate``)                                                enable of the cycle before
 RX CRC stages 0, 1 and 2       Segment, group and CRC registers     ``dec.crc_take``, CRC valid of
 (``u_crc_pipe.g_stage_gate``)  with the span and received CRC       stage 0, CRC valid of stage 1
+Lane FIFO entry                Flit of the entry                    Entry at the write pointer and
+(``u_fifo.g_entry``)                                                FIFO not full
+Lane transmit, one per lane    Scrambler and output word            ``phy_tx_lane_en`` of the cycle
+(``g_clock``)                                                       before, or the core reset
+Lane receive, three per lane   Alignment window and lane state,     Lane up of the cycle before or the
+(``u_lane_gate``,              rotation, deskew delay line          reset, a valid word of a lane that
+``u_rotate_gate``,                                                  is up in the cycle before, the
+``u_line_gate``)                                                    rotation enable of the cycle before
+Reorder skid, one per half     Index and payload of the skid        Skid empty or draining
+(``g_skid``)
+Reorder queue entry            Payload of the entry                 Entry free
+(``u_queue.g_entry``)
 =============================  ===================================  ===================================
 
 Each engine gate opens exactly in the cycles in which its stage enable is asserted, plus the cycles of a reset, and the stage registers carry no load enable of their own. The FEC syndrome gate is the one exception. It opens for every arriving flit, because the clean-null check needs the whole flit and is known only in the cycle of the load, and a load enable inside the gate keeps a clean null out of the stage. The FEC decoder registers ``dec.crc_take`` (neither clean null nor uncorrectable) for the RX CRC engine, so its first gate is exact.
@@ -325,6 +337,11 @@ The packer, credit manager, message scheduler, lane transmit, lane receive, RX u
 The datapath clock stops one cycle after ``datapath_sleep`` rises, so every unit on it takes the sleep of its banks at its last edge, and it restarts one cycle after ``datapath_sleep`` falls. Its units keep their state while stopped. Their outputs to units on the core clock must be idle at that edge, so ``datapath_sleep`` must rise only when no flit is in the transmit or receive pipeline. The gate also opens while the core reset is asserted, because every flop resets synchronously and needs a clock edge.
 
 Lane transmit runs the scrambler and the output word of each lane from a gated clock through ``jj_clock_gate``. The gate enable is a register that holds the lane's phy_tx_lane_en of the cycle before, so a lane clock runs from the second cycle of an enable to the first cycle after a disable. That last edge clears the output word, so a lane enabled again sends zero in its first one or two word slots and never repeats an old training word. A lane starts training only at a sequence boundary at which its clock runs, and its scrambler state is undefined from a disable until the RESEED word of its next training.
+
+6.1 Scan
+--------
+
+The top-level input ``scan_en`` drives the test input of every clock gate, through a port of the same name on each unit that holds gates. While it is high every gate is open whatever its enable, so every register group of the table above is clocked in every cycle, including the datapath with its sleeping SRAM banks and the lanes that are disabled. Nothing else sees ``scan_en``. The enables, the activity counters, the bank sleep inputs and the lane enables towards the PHY keep their values. It is held low in functional operation, because a register behind an open gate loads whatever is at its input. In SLEEP no gated register holds a flit, so raising and lowering ``scan_en`` there leaves the link as it was. The block has no scan chains of its own. Its flops are ordinary flops, and scan insertion is left to the flow that integrates it.
 
 7 Integration
 =============

@@ -176,7 +176,7 @@ rtl/rx/jj_rx_check.sv     235      branch else       Unreachable: a timer at 0 i
 rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so the arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
-An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They are listed as reachable and counted as misses, because no run records them. Written with a result variable, they would be measured, and that is a change of the RTL.
+An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, and their reasons are removed. The figures and the table of this section were measured before that change.
 
 Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate.
 

@@ -53,7 +53,7 @@ d(a, b)           (a - b) mod 1024, the distance from sequence number b up to a
 2.1 Port list
 -------------
 
-Every port except the APB signals belongs to the core clock domain. The clock and reset ports are listed in the table below.
+Every port except the APB signals belongs to the core clock domain. The clock, reset and scan ports are listed in the table below.
 
 ==========  ===  =====  ========================================================
 Port        Dir  Width  Description
@@ -63,7 +63,12 @@ core_rst_n  in   1      Core domain reset, active low, asserted asynchronously
                         and released through a synchronizer inside the block
 apb_clk     in   1      APB clock, asynchronous to core_clk
 apb_rst_n   in   1      APB domain reset, active low, handled like core_rst_n
+scan_en     in   1      Scan enable, held low in functional operation. While it
+                        is high every clock gate of the block is open, as if
+                        its enable were asserted, and nothing else changes
 ==========  ===  =====  ========================================================
+
+The stage, bank and lane enables keep their values while scan_en is high, and so do the activity counters that count them. A register behind a gate does load in every cycle, so a flit held in such a register can be lost. In SLEEP no gated register holds a flit, and the link wakes as usual after scan_en has been high and low again.
 
 The transaction-layer ports are listed in the table below. A slot is 128 bits, and byte j of slot s is bits [128s+8j+7:128s+8j] of the data vector.
 

@@ -79,6 +79,8 @@ reset                                               with random inputs before it
                                                     traffic
 ========================  ========================  ==============================================  ==================
 
+Every unit testbench and proof harness ties the scan_en port of the units that hold clock gates low. The clock gate test drives the gate's test input at random, and scan_clocks (section 3) covers scan_en at the top level.
+
 3 Top-level tests
 =================
 
@@ -209,6 +211,13 @@ idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENT
 idle_core_reset            Core reset of one end while the other sleeps                  Written
 idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written
                            a link-down, with the SEQ 0 null flits after it
+scan_clocks                scan_en high for 64 cycles in SLEEP at the default build.     Written
+                           Every jj_clock_gate instance of both ends, found in the
+                           hierarchy by its module name, must give a clock pulse in
+                           every cycle, among them the datapath and lane transmit
+                           gates, which are checked to be stopped before. The link
+                           then stays in SLEEP, wakes on a beat and carries traffic
+                           both ways, with delivery, counters and interrupts checked
 width_idle_round           At LANES 4, both ends narrow under traffic and sleep with     Written
                            their widths kept. A target written in SLEEP does not wake
                            the link. Each end wakes at its own width and widens after.

@@ -5,7 +5,8 @@
 import os
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from jj_channel import CODE_OF_WIDTH
 from link_env import INT_ERRORS, STATE_ACTIVE
@@ -475,4 +476,86 @@ async def idle_wake_timeout(dut):
     await env.drain(limit=60000)
     await env.settle()
     env.finish()
+
+
+# ============================================================================
+# Scan enable
+# ============================================================================
+
+SCAN_CYCLES = 64
+GATED_UNITS = ("u_datapath_gate", "u_flit_builder", "u_lane_tx", "u_lane_rx", "u_fec_dec", "u_rx_check",
+               "u_reorder_buf")
+
+
+def clock_gates(handle, path, found):
+    """The gated clock of every jj_clock_gate instance below handle, by path."""
+    for child in handle:
+        if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+            continue
+        name = f"{path}.{child._name}"
+        if child._def_name == "jj_clock_gate":
+            found[name] = child.clk_gated
+        else:
+            clock_gates(child, name, found)
+    return found
+
+
+async def gate_pulses(dut, gates, cycles):
+    """Rising edges of every gated clock over a number of core cycles."""
+    pulses = dict.fromkeys(gates, 0)
+    for _ in range(cycles):
+        await RisingEdge(dut.core_clk)
+        await ReadOnly()
+        for path, clock in gates.items():
+            pulses[path] += int(clock.value)
+    await FallingEdge(dut.core_clk)
+    return pulses
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def scan_clocks(dut):
+    """scan_en high in SLEEP runs every gated clock of both ends, and the link carries traffic after it."""
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 30))
+    await power_link_up(env)
+    gates = {}
+    for name in "ab":
+        clock_gates(getattr(dut, f"u_{name}"), f"u_{name}", gates)
+        for unit in GATED_UNITS:
+            prefix = f"u_{name}.{unit}"
+            count = sum(1 for path in gates if path == prefix or path.startswith(f"{prefix}."))
+            assert count, f"end {name}: no clock gate found in {unit}"
+            dut._log.info("end %s: %d clock gates in %s", name, count, unit)
+
+    # Traffic, then SLEEP, where the datapath and every lane gate is closed
+    for name in "ab":
+        env.offer(name, 6)
+    await env.drain()
+    await idle_setup(env)
+    await sleep_both(env)
+    before = await gate_pulses(dut, gates, SCAN_CYCLES)
+    closed = [path for path, count in before.items() if count == 0]
+    for name in "ab":
+        assert f"u_{name}.u_datapath_gate" in closed, f"end {name}: datapath clock running in SLEEP"
+        lanes = [path for path in closed if path.startswith(f"u_{name}.u_lane_tx.g_clock")]
+        assert len(lanes) == env.lanes, f"end {name}: {len(lanes)} lane clocks stopped in SLEEP"
+    dut._log.info("%d of %d gated clocks stopped in SLEEP", len(closed), len(gates))
+
+    # Every gate open while scan_en is high
+    dut.scan_en.value = 1
+    await env.cycles(2)
+    during = await gate_pulses(dut, gates, SCAN_CYCLES)
+    dut.scan_en.value = 0
+    stopped = sorted(path for path, count in during.items() if count != SCAN_CYCLES)
+    assert not stopped, f"{len(stopped)} gated clocks missed edges with scan_en high, first {stopped[:6]}"
+    dut._log.info("every one of %d gated clocks ran %d cycles with scan_en high", len(gates), SCAN_CYCLES)
+
+    # Still asleep, then woken by a beat, with traffic both ways
+    await env.cycles(50)
+    for name in "ab":
+        assert await env.ends[name].state() == STATE_SLEEP, f"end {name} left SLEEP during the scan window"
+    env.offer("a", 1)
+    await wake_both(env)
+    for name in "ab":
+        env.offer(name, 20)
+    await finish_idle(env)
 

@@ -52,6 +52,10 @@ def test_idle_wake_timeout():
     run("idle_wake_timeout")
 
 
+def test_scan_clocks():
+    run("scan_clocks")
+
+
 @pytest.mark.long
 @pytest.mark.parametrize("event", ["beat", "tx_wake", "credit", "wake_det", "retrain_req"])
 def test_idle_wake_long(event):
