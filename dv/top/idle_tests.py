@@ -7,7 +7,8 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from jj_channel import CODE_OF_WIDTH
+from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
+from jj_link_model import decode_msg
 from link_env import INT_ERRORS, STATE_ACTIVE
 from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_LINK_DOWN,
                         INT_RETRAIN, STATE_IDLE_ENTRY, STATE_SLEEP, PowerEnv, load_case, power_link_up)
@@ -476,3 +477,73 @@ async def idle_wake_timeout(dut):
     await env.settle()
     env.finish()
 
+
+
+# ============================================================================
+# Responder woken by the far end's retrain
+# ============================================================================
+
+
+def retrain_requester(env, trigger):
+    """At the responder's first IDLE_ACK, start a retrain of the requester a
+    while it is in IDLE_ENTRY, by a failed closing flit (crc) or RETRAIN_REQ."""
+    def start(record):
+        env.dut._log.info("cycle %d: first IDLE_ACK of end b at wire flit %d", env.cycle, record.index)
+        if trigger == "crc":
+            env.plans["b"].forced[record.index + 1] = UNCORRECTABLE
+        else:
+            cocotb.start_soon(env.ends["a"].write("CMD", CMD_RETRAIN_REQ))
+        cocotb.start_soon(env.set_ctrl("a", idle=False))
+        env.offer("a", 3)
+        env.offer("b", 3)
+    once(env, "b", "IDLE_ACK", start)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def idle_woken_by_retrain(dut):
+    """The responder b in IDLE_ENTRY is woken by the retrain of the requester
+    a (JJ_TRIGGER crc at x16 or request at x2). b sends no IDLE_ACK once it
+    has left IDLE_ENTRY, and its held data goes out after its wake."""
+    trigger = option("JJ_TRIGGER", "crc")
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env, None if trigger == "crc" else 2)
+    await env.ends["a"].write("CRC_THRESHOLD", 1 if trigger == "crc" else 0)
+    await env.ends["b"].write("CRC_THRESHOLD", 0)
+    env.offer("a", 4)
+    env.offer("b", 4)
+    await env.drain()
+    retrain_requester(env, trigger)
+
+    # IDLE_ACK of b once its training words have begun
+    tap = env.directions["b"].tap
+    woken = {}
+
+    def training(live):
+        woken.setdefault("cycle", env.cycle)
+
+    def heard(record):
+        if "cycle" in woken and decode_msg(record.flit & 0x7FF)[0] == "IDLE_ACK":
+            env.errors.append(f"end b: IDLE_ACK at wire flit {record.index}, after it left IDLE_ENTRY and "
+                              f"began training at cycle {woken['cycle']}")
+    tap.epoch_listeners.append(training)
+    tap.listeners.append(heard)
+    await idle_setup(env, "a")
+
+    # Both ends back in ACTIVE after one training each
+    start = env.cycle
+    while not (tap.trainings[-1]["end"] if "cycle" in woken else None):
+        assert env.cycle - start < SLEEP_LIMIT, "end b did not train again after its IDLE_ACK"
+        env.check()
+        await env.cycles(20)
+    await env.wait_states((STATE_ACTIVE,), limit=6000, poll=10)
+    acks = [entry for entry in env.idle.log if entry[1] == "b" and entry[2] == "IDLE_ACK"]
+    assert acks and acks[0][0] < woken["cycle"], f"end b sent no IDLE_ACK before its training: {acks[:4]}"
+    counters = {name: await env.ends[name].counters() for name in "ab"}
+    assert counters["a"]["RETRAINS"] == 1 and counters["b"]["RETRAINS"] == 0, \
+        f"RETRAINS {counters['a']['RETRAINS']} at a and {counters['b']['RETRAINS']} at b, expected 1 and 0"
+    for name in "ab":
+        assert counters[name]["LINK_DOWNS"] == 0, f"end {name}: {counters[name]}"
+
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await finish_idle(env, ALLOWED_IDLE | INT_RETRAIN | INT_ERRORS)

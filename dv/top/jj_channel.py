@@ -709,6 +709,7 @@ class Direction:
         self.locking = {}
         self.enabled = 0
         self.wake_pulses = 0
+        self.wake_withheld = False
         self.quiet_delay = 0
         self.lingering = {}
         self.spoil_last = False
@@ -748,6 +749,10 @@ class Direction:
 
     def inject_wake(self, cycles=1):
         self.wake_pulses = max(self.wake_pulses, cycles)
+
+    def withhold_wake(self, withheld=True):
+        """phy_wake_det of the far end stays low whatever the sender asks."""
+        self.wake_withheld = withheld
 
     def _follow_enables(self, tx_lane_en):
         rising = tx_lane_en & ~self.enabled
@@ -808,6 +813,8 @@ class Direction:
         if self.wake_pulses:
             wake_req = 1
             self.wake_pulses -= 1
+        if self.wake_withheld:
+            wake_req = 0
         valid = strobe and not self.tap.silent
         self.line.append((valid, words, (self.enabled | up_mask) & ~down_mask, wake_req))
         self.line_cycles.append(cycle)

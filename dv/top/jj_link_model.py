@@ -1075,9 +1075,10 @@ class IdleMonitor:
     """Idle handshake rules on the wire of both directions.
 
     IDLE_REQ and IDLE_ACK ride on null flits only. A requester sends no new
-    data flit from its IDLE_REQ until an IDLE_NAK is on the far wire or its
-    lanes train again, and a responder none from its IDLE_ACK until it
-    trains again. Over the same span an end sends no WIDTH_REQ or
+    data flit from its IDLE_REQ until an IDLE_NAK is on the far wire, its
+    own RETRAIN message drops the request or its lanes train again, and a
+    responder none from its IDLE_ACK until its RETRAIN message or its
+    training. Over the same span an end sends no WIDTH_REQ or
     WIDTH_SWITCH, and no countdown of its own is running when it sends
     either message. Each trusted IDLE_REQ draws at most one IDLE_NAK.
     """
@@ -1122,6 +1123,10 @@ class IdleMonitor:
             self.log.append((record.first_cycle, name, kind, record.index, trusted))
         if kind in ("IDLE_REQ", "IDLE_ACK") and record.data:
             self.error(f"{name}: wire flit {record.index} carries {kind} on a data flit")
+        # A retrain drops the idle request or agreement of its sender, and
+        # the RETRAIN message can ride on the first data flit after it
+        if kind == "RETRAIN":
+            self.holding[name] = None
         if new and self.holding[name] is not None:
             self.error(f"{name}: new data flit SEQ {record.seq} (wire flit {record.index}) after its "
                        f"{self.holding[name]}")

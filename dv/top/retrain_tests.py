@@ -7,7 +7,7 @@ import os
 import cocotb
 from cocotb.triggers import Combine
 
-from idle_tests import idle_setup, sleep_both, wake_both
+from idle_tests import idle_setup, retrain_requester, sleep_both, wake_both
 from jj_channel import UNCORRECTABLE, random_skews
 from jj_link_model import COUNTDOWN_START, decode_msg
 from link_env import INT_ERRORS, STATE_ACTIVE, STATE_NAMES
@@ -675,4 +675,113 @@ async def training_sequences(dut):
     await env.settle()
     await env.check_counters()
     await env.check_interrupts(ALLOWED_IDLE | INT_RETRAIN | INT_GO_BACK)
+    env.finish()
+
+
+# ============================================================================
+# Far retrain reaching an end in IDLE_ENTRY
+# ============================================================================
+
+
+def aligned_sequences(run, after=None):
+    """Whole sequences of a training run whose every word carries ALIGNED = 1,
+    started at or after cycle after."""
+    return [sequence for sequence in run["sequences"]
+            if sequence["aligned"] and (after is None or sequence["cycle"] >= after)]
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retrain_reaches_entry(dut):
+    """The requester a retrains while the responder b is in IDLE_ENTRY.
+
+    With JJ_PATH wake_det, b sees phy_wake_det first and wakes: 8 sequences
+    once both receivers are aligned and no retrain counted, against the 64
+    of a. With JJ_PATH message, phy_wake_det is withheld, so b takes the
+    RETRAIN message first and retrains with 64 sequences as well. Each run
+    is counted on the wire in whole sequences, and the held data of b that
+    leaves while a still trains must be delivered.
+    """
+    path = option("JJ_PATH", "wake_det")
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    await power_link_up(env)
+    await env.ends["a"].write("CRC_THRESHOLD", 1)
+    await env.ends["b"].write("CRC_THRESHOLD", 0)
+    env.offer("a", 4)
+    env.offer("b", 4)
+    await env.drain()
+    base = {name: await env.ends[name].counters() for name in "ab"}
+    if path == "message":
+        env.directions["a"].withhold_wake()
+    since = env.cycle
+    retrain_requester(env, "crc")
+    await idle_setup(env, "a")
+
+    def runs(name):
+        return [run for run in env.directions[name].tap.trainings if run["cycle"] >= since]
+
+    start = env.cycle
+    while not all(runs(name) and runs(name)[-1]["end"] is not None for name in "ab"):
+        assert env.cycle - start < TRAIN_LIMIT + 6000, f"no completed training at both ends: {runs('a')}, {runs('b')}"
+        env.check()
+        await env.cycles(20)
+    await env.wait_states((STATE_ACTIVE,), limit=TRAIN_LIMIT, poll=10)
+    env.directions["a"].withhold_wake(False)
+    retrain, woken = runs("a"), runs("b")
+    assert len(retrain) == 1 and len(woken) == 1, f"training runs {retrain} and {woken}, one each expected"
+    retrain, woken = retrain[0], woken[0]
+
+    # RETRAINS tells the state of each end
+    retrains = {name: (await env.ends[name].counters())["RETRAINS"] - base[name]["RETRAINS"] for name in "ab"}
+    expected = {"a": 1, "b": 1 if path == "message" else 0}
+    assert retrains == expected, f"RETRAINS {retrains}, expected {expected}"
+
+    # The retraining end counts 64 from its own alignment, which its ALIGNED
+    # mark shows on the wire
+    counted = aligned_sequences(retrain)
+    dut._log.info("a->b training from %d to %d: %d whole sequences, %d with ALIGNED", retrain["cycle"],
+                  retrain["end"], len(retrain["sequences"]), len(counted))
+    if len(counted) != TRAINING_SEQUENCES:
+        env.errors.append(f"a->b: {len(counted)} whole sequences with ALIGNED = 1 in RETRAIN, "
+                          f"{TRAINING_SEQUENCES} due")
+
+    # The woken end counts 8 once the far ALIGNED mark has reached it too.
+    # The mark needs the channel delay and the receive pipeline of lane
+    # receive, so one sequence that starts while it crosses that pipeline
+    # is sent and not counted.
+    counted = aligned_sequences(woken)
+    if path == "message":
+        due, after = TRAINING_SEQUENCES, None
+    else:
+        due, after = WAKE_SEQUENCES, retrain["aligned_at"] + env.directions["a"].delay
+    late = aligned_sequences(woken, after)
+    dut._log.info("b->a training from %d to %d: %d whole sequences, %d with ALIGNED, %d of them after the far "
+                  "mark reached b at %s", woken["cycle"], woken["end"], len(woken["sequences"]), len(counted),
+                  len(late), after)
+    if path == "message" and len(counted) != due:
+        env.errors.append(f"b->a: {len(counted)} whole sequences with ALIGNED = 1 in RETRAIN, {due} due")
+    if path != "message" and not due <= len(late) <= due + 1:
+        env.errors.append(f"b->a: {len(late)} whole sequences with ALIGNED = 1 after the far mark reached b in "
+                          f"WAKE, {due} due and one more at most")
+
+    # The woken end runs flits while the retraining end still trains, and
+    # its data then must reach the far RX stream
+    early = [record for record in env.directions["b"].tap.flits
+             if woken["end"] <= record.first_cycle < retrain["end"] and record.data]
+    dut._log.info("b->a: %d data flits sent before a ended its training", len(early))
+    if path != "message" and not early:
+        env.errors.append(f"b->a: no data flit between the end of the wake at {woken['end']} and the end of "
+                          f"the retrain at {retrain['end']}")
+    status = await env.ends["b"].read("INT_STATUS")
+    if path != "message" and status & INT_RETRAIN:
+        env.errors.append(f"end b: INT_STATUS {status:#06x} with RETRAIN after a wake")
+    env.check()
+
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await env.drain(limit=60000, quiet=4000)
+    await env.settle()
+    await env.check_counters()
+    await env.check_credits_quiescent()
+    await check_sequences(env)
+    await env.check_interrupts(ALLOWED_IDLE | INT_RETRAIN | INT_ERRORS)
     env.finish()

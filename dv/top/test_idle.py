@@ -52,6 +52,11 @@ def test_idle_wake_timeout():
     run("idle_wake_timeout")
 
 
+@pytest.mark.parametrize("trigger", ["crc", "request"])
+def test_idle_woken_by_retrain(trigger):
+    run("idle_woken_by_retrain", JJ_TRIGGER=trigger)
+
+
 @pytest.mark.long
 @pytest.mark.parametrize("event", ["beat", "tx_wake", "credit", "wake_det", "retrain_req"])
 def test_idle_wake_long(event):

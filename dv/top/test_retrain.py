@@ -49,6 +49,12 @@ def test_training_sequences():
     run("training_sequences", JJ_SKEW="both")
 
 
+# The responder in IDLE_ENTRY wakes or retrains, each end by its own count
+@pytest.mark.parametrize("path", ["wake_det", "message"])
+def test_retrain_reaches_idle_entry(path):
+    run("retrain_reaches_entry", JJ_PATH=path)
+
+
 def test_retrain_lane_lost():
     run("retrain_lane_lost")
 
