@@ -248,7 +248,9 @@ module jj_idle_ctl
     end
   end
 
-  // IDLE_ACK in every header it can take, from the drain until the lanes sleep
+  // IDLE_ACK in every header it can take, from the drain until the lanes
+  // sleep. A far wake moves IDLE_ENTRY to WAKE with the agreement kept, so
+  // the repeat also stops once the state is no longer IDLE_ENTRY.
   always_ff @(posedge clk) begin
     if (rst || drop) begin
       ack_want <= 1'b0;
@@ -256,7 +258,7 @@ module jj_idle_ctl
       ack_want <= 1'b0;
     end else begin
       ack_want <= drained && !tx_quiet &&
-          (mode == MODE_ANSWER || (mode == MODE_AGREED && answering));
+          (mode == MODE_ANSWER || (mode == MODE_AGREED && answering && entry));
     end
   end
 

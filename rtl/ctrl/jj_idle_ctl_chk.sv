@@ -17,6 +17,7 @@ module jj_idle_ctl_chk (
     input logic       datapath_busy
 );
 
+  localparam logic [1:0] MODE_ANSWER = 2'd2;
   localparam logic [1:0] MODE_AGREED = 2'd3;
   localparam int unsigned DATAPATH_DRAIN = 8;
   localparam int unsigned QUIET_BITS = $clog2(DATAPATH_DRAIN + 2);
@@ -55,6 +56,21 @@ module jj_idle_ctl_chk (
 
   sleep_from_entry :
   assert property (disable iff (!reset_seen || rst || !armed_q) sleep |-> entry && tx_quiet);
+
+  // IDLE_ACK is wanted while answering from ACTIVE and in IDLE_ENTRY, and
+  // the registered want trails a change of state by one cycle
+  logic entry_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_q <= 1'b0;
+    end else begin
+      entry_q <= entry;
+    end
+  end
+
+  ack_while_answering :
+  assert property (disable iff (!reset_seen || rst || !armed_q) ack_want |-> mode == MODE_ANSWER || entry_q);
 
   // Cycles since the last datapath activity
   logic [QUIET_BITS-1:0] quiet_q;

@@ -1184,6 +1184,25 @@ async def idle_responder(dut):
 
 
 @cocotb.test()
+async def idle_responder_far_wake(dut):
+    """A responder in IDLE_ENTRY woken by phy_wake_det stops repeating
+    IDLE_ACK, so none is stamped after its wake training."""
+    bench = PowerBench(dut, 37)
+    await idle_up(bench)
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 300, "IDLE_ENTRY")
+    await bench.run_until(lambda: bench.stamped.count((CTL_IDLE_ACK, 0)) > 2, 300, "IDLE_ACK repeats")
+    await pulse(bench, phy_wake_det=1)
+    assert bench.state() == WAKE
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 40, "wake training")
+    bench.stamped.clear()
+    await wake_to_active(bench, False, settle=False)
+    await bench.run(300)
+    assert (CTL_IDLE_ACK, 0) not in bench.stamped, f"IDLE_ACK stamped after the wake: {bench.stamped}"
+    assert bench.events["retrain"] == 0 and int(dut.hold_new.value) == 0
+
+
+@cocotb.test()
 async def idle_crossing(dut):
     """Crossing IDLE_REQs are each other's answers. A crossing WIDTH_REQ
     proceeds and the idle request is refused."""
