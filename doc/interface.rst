@@ -475,14 +475,16 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. N is 64 in TRAIN and RETRAIN and 8 in WAKE. The end then starts its first flit at the next sequence boundary on every lane.
+2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. N is 64 in TRAIN and RETRAIN and 8 in WAKE, and it follows the end's own state, so an end in WAKE counts 8 even while the far end retrains and counts 64 (section 9.3). The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
 A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit.
 
-The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them.
+The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them. The gap is widest when an end in WAKE faces a far end in RETRAIN, where the woken end can run flits for about 56 sequences before the far end completes.
+
+The far end receives these flits while it still trains, once its lanes are ready. In RETRAIN and WAKE its receiver processes them as in ACTIVE: their headers are trusted, their data is delivered, and the end acknowledges them, or asks again for those that failed, in the headers of its own flits once its training is complete. In TRAIN its receiver holds the state of a link-down until it enters INIT (section 6.2), so these flits are discarded. Nothing is lost by this, because an end sends only CREDIT and INIT_DONE in INIT, and both are repeated.
 
 6 Link states
 =============
@@ -520,7 +522,8 @@ INIT        ACTIVE      Every class of the far end heard and INIT_DONE received
 ACTIVE      IDLE_ENTRY  Idle agreed (section 9)
 IDLE_ENTRY  SLEEP       Sleep conditions met (section 9)
 SLEEP       WAKE        Wake event (section 9)
-IDLE_ENTRY  WAKE        phy_wake_det high
+IDLE_ENTRY  WAKE        phy_wake_det high without a retrain trigger
+                        (section 9.3)
 WAKE        ACTIVE      Training sequence complete
 INIT,       RETRAIN     Retrain trigger (section 10.1)
 ACTIVE,
@@ -686,7 +689,7 @@ The responder checks its conditions after processing the ACK of the header that 
 
 A width change and an idle decision never overlap at one end. A change of the end's own transmit width that became due in an earlier cycle is in progress at the decision, so the end makes no request and answers IDLE_NAK. A change whose target differs only from the cycle of the decision on is refused (section 8.1). A target from SW_WIDTH is taken up once idle is no longer outstanding, and a step of AUTO_WIDTH is dropped. An end therefore has no countdown running when idle is agreed, and it sends no WIDTH_SWITCH header from its idle decision until idle is no longer outstanding. A WIDTH_REQ that arrives in the cycle of an IDLE_REQ decision is granted as usual (section 8.2), and the far end, whose change is then in progress, answers the request with IDLE_NAK.
 
-Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel about 60 cycles, plus up to 16 wire flits of drain at the responder), so that an IDLE_REQ is never repeated while its answer is still on the way.
+Idle is agreed at the responder when it sends IDLE_ACK and at the requester when it receives IDLE_ACK or a crossing IDLE_REQ. From that moment each end is in IDLE_ENTRY, sends no new data flit, and sends null flits, which keep carrying ACK and CREDIT. Replays are never held. Data offered meanwhile is accepted into the packer and held. The responder repeats IDLE_ACK in its headers while it is in IDLE_ENTRY, until it puts its lanes to sleep, and a requester in IDLE_ENTRY ignores the repeats. A responder that leaves IDLE_ENTRY by a wake, a retrain or a link-down stops the repeats, and no IDLE_ACK follows its training words. A stale IDLE_ACK would otherwise reach a far end that may be asking for idle again. An end in IDLE_ENTRY also ignores IDLE_NAK. This matters when requests cross and one end has already taken the other's request as its answer. RETRY_TIMEOUT must exceed the round trip from a request to its answer (at the package channel about 60 cycles, plus up to 16 wire flits of drain at the responder), so that an IDLE_REQ is never repeated while its answer is still on the way.
 
 9.2 Sleep
 ---------
@@ -714,6 +717,8 @@ An end in SLEEP wakes the link on any of the following:
 
 A wake event during IDLE_ENTRY, other than phy_wake_det, takes effect once SLEEP is reached. The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The wake training is the short realignment of section 5.5, which completes after 8 further sequences once both receivers are aligned. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
 
+A retrain of the far end reaches an end in SLEEP or IDLE_ENTRY as phy_wake_det, which the far end raises for its retrain (section 10.2), and as the far end's RETRAIN message and training words. An end in SLEEP wakes. An end in IDLE_ENTRY enters WAKE if phy_wake_det comes first. If a retrain trigger of section 10.1 comes first (the RETRAIN message, or a training word on an active receive lane where a flit word is expected), or in the same cycle as phy_wake_det, the end enters RETRAIN instead. An end in WAKE takes the far RETRAIN message and training words as part of its wake. Each end then trains by its own state. The woken end counts 8 sequences once both receivers are aligned, does not count a retrain in RETRAINS and raises no RETRAIN interrupt, and the retraining end counts 64. The woken end therefore returns to ACTIVE first in most cases, and sends its CREDIT headers and held data while the far end still trains (section 5.5).
+
 10 Retrain and link-down
 ========================
 
@@ -732,9 +737,9 @@ An end in INIT, ACTIVE or IDLE_ENTRY starts a retrain on any of the following:
 10.2 Retrain
 ------------
 
-An end that starts a retrain on its own triggers stamps RETRAIN into one wire flit, and sends training words from the flit boundary after that flit. An end that saw the far end's training words or RETRAIN starts training at the next flit boundary without sending RETRAIN. A trigger that arises while the end's transmitter runs a countdown takes effect only after the switch flit (section 8.4). Either end raises phy_wake_req for the duration, so that a far end that is asleep wakes and joins the training. An end that enters RETRAIN counts it in RETRAINS and raises the RETRAIN interrupt.
+An end that starts a retrain on its own triggers stamps RETRAIN into one wire flit, and sends training words from the flit boundary after that flit. An end that saw the far end's training words or RETRAIN starts training at the next flit boundary without sending RETRAIN. A trigger that arises while the end's transmitter runs a countdown takes effect only after the switch flit (section 8.4). Either end raises phy_wake_req for the duration, so that a far end that is asleep wakes and joins the training. A far end in SLEEP or IDLE_ENTRY that wakes on it trains as a wake (section 9.3). An end that enters RETRAIN counts it in RETRAINS and raises the RETRAIN interrupt.
 
-During the training sequence LIVE is 1. A far end whose words show LIVE = 0 has lost its state, and the end then takes its link down (section 10.3). When the sequence completes, every sequence number, stored flit, tracked hole and credit count is kept. Each transmitter starts a go-back walk at U, the first CLASSES headers carry every class's CREDIT, and the state returns to ACTIVE, or to INIT if the retrain began there. An idle agreement is dropped by a retrain and held data is then sent. A training timeout during a retrain is a link-down.
+During the training sequence LIVE is 1. A far end whose words show LIVE = 0 has lost its state, and the end then takes its link down (section 10.3). When the sequence completes, every sequence number, stored flit, tracked hole and credit count is kept. Each transmitter starts a go-back walk at U, the first CLASSES headers carry every class's CREDIT, and the state returns to ACTIVE, or to INIT if the retrain began there. An idle request or agreement is dropped when the retrain starts. Held data is then sent, and it can go out in the flits that precede the training words. A training timeout during a retrain is a link-down.
 
 A retrain that completes starts another only on a trigger that arises after it has completed. A RETRAIN message or RETRAIN_REQ write that arrives during the retrain is part of it and is dropped, and so is a RETRAIN request of the end's own that is not yet stamped when its training starts. The far end's RETRAIN message is followed on the wire by its training words, so it either starts the retrain that it asks for or arrives during it, and never after that retrain completes.
 

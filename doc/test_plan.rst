@@ -68,7 +68,8 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     a SW_WIDTH target swept across the idle
                                                     decision, no WIDTH_REQ while a returning lane
                                                     lacks its trained mark, ALIGNED clear while no
-                                                    far training word has arrived
+                                                    far training word has arrived, no IDLE_ACK
+                                                    after a responder in IDLE_ENTRY is woken
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -209,6 +210,12 @@ idle_retrain_one_asleep    RETRAIN_REQ or a health timeout at an end in IDLE_ENT
 idle_core_reset            Core reset of one end while the other sleeps                  Written
 idle_wake_timeout          A lane that stays dark, so the wake training times out into   Written
                            a link-down, with the SEQ 0 null flits after it
+idle_woken_by_retrain      The requester retrains while the responder is in              Written
+                           IDLE_ENTRY, on a failed closing flit at x16 or on
+                           RETRAIN_REQ at x2. The responder wakes on phy_wake_det,
+                           sends no IDLE_ACK once its training words begin and
+                           delivers its held data, with RETRAINS 1 at the requester
+                           and 0 at the responder (T4)
 width_idle_round           At LANES 4, both ends narrow under traffic and sleep with     Written
                            their widths kept. A target written in SLEEP does not wake
                            the link. Each end wakes at its own width and widens after.
@@ -235,6 +242,16 @@ training_sequences         Whole training sequences on the wire of both directio
                            lane skew and bit offsets. At least 64 (8 in the wake)
                            sequences whose every word carries ALIGNED = 1, and in the
                            wake start after the far ALIGNED mark can have arrived
+retrain_reaches_entry      The requester retrains on a failed closing flit while the     Written
+                           responder is in IDLE_ENTRY. With phy_wake_det first the
+                           responder wakes. The retraining end sends exactly 64 whole
+                           sequences with ALIGNED = 1, the woken end 8, or 9 when one
+                           starts while the far ALIGNED mark crosses its receiver,
+                           after that mark reached it, RETRAINS is 1 and 0, and the
+                           data that the woken end sends while the far end still
+                           trains is delivered. With phy_wake_det withheld the
+                           RETRAIN message comes first, and both ends retrain and send
+                           exactly 64 (T5)
 status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
                            equals the go-backs seen on the wire, and DROPPED rises on
                            a lane drop in mid-flit and is 0 otherwise
@@ -303,7 +320,7 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
