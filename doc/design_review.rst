@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T3 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T5 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -132,6 +132,24 @@ T3   The far end's lanes stop for SLEEP while the    Medium    Every word that a
      stages of lane receive. phy_rx_lane_up low                deskew for 9 valid words after                last_flit_before_lanes_stop, with skew and
      cleared the lane at once, so the flit was                 phy_rx_lane_up falls and then aligns afresh.  bit offsets.
      dropped and counted nowhere.
+T4   The far end retrains while the responder of     High      The responder wants IDLE_ACK only while it    Top-level test idle_woken_by_retrain, with
+     an idle request is in IDLE_ENTRY. Its                     is in IDLE_ENTRY, so the repeat stops when    the retrain started by a failed closing flit
+     phy_wake_det moves the responder to WAKE with             it leaves by any path, and no IDLE_ACK        at x16 and by RETRAIN_REQ at x2. Power
+     the agreement kept, and IDLE_ACK stayed                   follows its training words. The checker of    manager unit test idle_responder_far_wake.
+     wanted. A stale IDLE_ACK left after the                   the idle control asserts it.                  Long run hunt_apb_storm at LANES 16 and 8.
+     CREDIT headers of the wake, followed by held
+     data or a WIDTH_REQ, and a far end asking
+     for idle again would take it as its answer.
+T5   An end in IDLE_ENTRY or SLEEP woken by the      Medium    Each end trains by its own state. The woken   Top-level test retrain_reaches_entry, with
+     far end's retrain trains 8 sequences in WAKE              end counts 8 sequences once both receivers    the responder taking phy_wake_det first and
+     while the far end trains 64 in RETRAIN. The               are aligned and counts no retrain, and the    with phy_wake_det withheld so that the
+     specification did not say which count                     retraining end counts 64. In IDLE_ENTRY a     RETRAIN message comes first. Whole
+     applies to each end, which state an end in                retrain trigger that comes first or with      sequences and RETRAINS of each end, and
+     IDLE_ENTRY takes, or what the far receiver                phy_wake_det leads to RETRAIN, otherwise      delivery of the data sent while the far end
+     does with the flits of the end that finishes              phy_wake_det leads to WAKE. A receiver in     still trains.
+     first.                                                    RETRAIN or WAKE processes the flits of an
+                                                               end that finished first. The RTL already
+                                                               did this.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review
