@@ -583,7 +583,20 @@ DEPTH <= d < 512   Cannot be stored: discarded, and a go-back is requested
 
 A trusted null header with SEQ n and d = d(n, R) makes the sequences H to n-1 missing and sets H = n when d is above h and at most DEPTH. A null with d above DEPTH is ignored. A flit that fails its CRC check or is uncorrectable is discarded and counted, and its header is never used. Losses are therefore found only from the sequence numbers of later trusted headers. The header of every trusted flit is processed as in section 7.2, including duplicates and data flits beyond the window.
 
-The flit at R is released as soon as it is present and the RX stream logic can take it, and R then advances. Release runs at up to one flit per cycle. A released flit is covered by the ACK and, unless the link goes down, always reaches the RX stream. A flit counts as stored from its sequence check on, including while it waits to be written, so a copy that arrives meanwhile is a duplicate. A flit that arrives at R bypasses the buffer only when no other flit is stored or waiting to be written, no release read is in flight and the stream logic is ready, so the bypass never changes the release order. A stall of rx_tready stops release, so the ACK stops and the far transmitter stops at its window, with no replay.
+The flit at R is released as soon as it is present and the RX stream logic can take it, and R then advances. Release runs at up to one flit per cycle. A released flit is covered by the ACK and, unless the link goes down, always reaches the RX stream. A flit counts as stored from its sequence check on, including while it waits to be written, so a copy that arrives meanwhile is a duplicate. A flit that arrives at R bypasses the buffer only when the flit after it is not stored, no release read is in flight and the stream logic is ready, so the bypass never changes the release order. A stall of rx_tready stops release, so the ACK stops and the far transmitter stops at its window, with no replay.
+
+When a data flit fills the missing sequence number at R and flits are stored after it, the filling flit and every stored flit after it up to the next missing sequence number are released in consecutive cycles, one flit per cycle, whatever arrives meanwhile. This holds at every DEPTH and width while rx_tready is high from the cycle in which the filling flit's last word arrives until the last of these beats is taken, and the link stays up. The beats then follow the times in the table below, where L is the cycle in which phy_rx_valid presents the last word of the filling flit on the latest lane. The figures assume no lane skew and no bit offset, and skew and bit offsets add their words as in section 2.8.
+
+=========================================  =====================================
+Beat                                       Presented in cycle
+=========================================  =====================================
+Filling flit at R                          L + 14, one cycle later than a flit
+                                           at R with nothing stored after it
+Stored flit at R + k, for every k up to    L + 14 + k
+the next missing sequence number
+=========================================  =====================================
+
+A flit that arrives meanwhile and fills the next missing sequence number extends the run and is released after it in order, but the bound does not cover it.
 
 7.4 Holes, retry requests and go-back
 -------------------------------------
