@@ -299,10 +299,11 @@ class CreditModel:
                 self.heard[i] = True
             elif hit:
                 add = 4 * ((peer_msg[1] - self.seen[i]) % 256)
-                if self.avail[i] + add > CREDITS_MAX:
+                assert consume[i] <= self.avail[i]
+                # Checked after the consumption of the same cycle
+                if self.avail[i] - consume[i] + add > CREDITS_MAX:
                     errors["return"] = True
                     add = 0
-                assert consume[i] <= self.avail[i]
                 self.avail[i] = self.avail[i] - consume[i] + add
                 self.seen[i] = peer_msg[1]
             else:

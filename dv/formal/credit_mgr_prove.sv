@@ -131,7 +131,8 @@ module credit_mgr_prove
           heard[c]      <= 1'b1;
           if (!heard[c]) begin
             limit[c] <= count_t'(msg_arg8(peer_hdr.msg)) << 2;
-          end else if (available[c] + return_add[c] <= count_t'(CREDITS_MAX)) begin
+          end else if (available[c] - count_t'(consume[c]) + return_add[c] <=
+                       count_t'(CREDITS_MAX)) begin
             limit[c] <= limit[c] + return_add[c];
           end
         end

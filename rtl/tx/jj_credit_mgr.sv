@@ -66,7 +66,8 @@ module jj_credit_mgr
   // four times the difference. A return that would lift the available count
   // above CREDITS_MAX is refused, because the peer may still return credits
   // its transaction layer held across a link-down and its own total is not
-  // known here.
+  // known here. The check is made after the consumption of the same cycle,
+  // so that consumption raises the ceiling of the sum.
 
   logic [CLASSES-1:0][      CREDIT_BITS-1:0] avail;
   logic [CLASSES-1:0][CREDIT_VALUE_BITS-1:0] seen;
@@ -79,11 +80,13 @@ module jj_credit_mgr
     for (int c = 0; c < CLASSES; c++) begin
       value_t                return_units;
       logic   [SUM_BITS-1:0] sum;
+      logic   [SUM_BITS-1:0] ceiling;
       class_hit[c]  = peer_credit && peer_class == 2'(c);
       return_units  = peer_value - seen[c];
       return_add[c] = {return_units, 2'b00};
       sum           = SUM_BITS'(avail[c]) + SUM_BITS'(return_add[c]);
-      return_bad[c] = class_hit[c] && heard[c] && sum > SUM_BITS'(CREDITS_MAX);
+      ceiling       = SUM_BITS'(CREDITS_MAX) + SUM_BITS'(credit.consume[c]);
+      return_bad[c] = class_hit[c] && heard[c] && sum > ceiling;
     end
   end
 

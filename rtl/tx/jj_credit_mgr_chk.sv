@@ -108,7 +108,8 @@ module jj_credit_mgr_chk
           granted[c]    <= 1'b1;
           if (!granted[c]) begin
             limit[c] <= count_t'(msg_arg8(peer_msg)) << 2;
-          end else if (limit[c] - consumed[c] + return_add <= count_t'(CREDITS_MAX)) begin
+          end else if (limit[c] - consumed[c] - count_t'(consume[c]) + return_add <=
+                       count_t'(CREDITS_MAX)) begin
             limit[c] <= limit[c] + return_add;
           end
         end

@@ -280,6 +280,58 @@ async def protocol_errors(dut):
 
 
 @cocotb.test()
+async def limit_after_consumption(dut):
+    """The 1,020 check of a CREDIT counts the packet that takes credits in
+    the same cycle: a return that fits only after that packet is added, and
+    one that still exceeds the limit after it is refused and only sets the
+    last value."""
+    rng = random.Random("consume-order")
+    classes = int(dut.CLASSES.value)
+    bench = CreditBench(dut, rng, [1020] * classes)
+    await bench.start()
+    await bench.step(link_down=1)
+
+    # Limit, consumed count and last value of class 0 as section 4.4 keeps them
+    limit, consumed, last = 0, 0, 0
+    others = [0] * (classes - 1)
+
+    async def credit(take, value):
+        nonlocal limit, consumed, last
+        add = 4 * ((value - last) % 256)
+        before = limit - consumed + add
+        consumed += take
+        after = limit - consumed + add
+        refused = after > CREDITS_MAX
+        if not refused:
+            limit += add
+        last = value
+        returns = bench.events["return"]
+        await bench.step(consume=[take] + others, peer=(0, value))
+        await bench.step()
+        assert bench.events["return"] - returns == int(refused), \
+            f"CREDIT {value} with {take} taken: {before} before and {after} after the consumption"
+        assert bench.outputs()["avail"][0] == limit - consumed
+        return before, after
+
+    await bench.step(peer=(0, 200))
+    limit, last = 800, 200
+    await bench.step()
+    assert bench.outputs()["avail"][0] == 800
+
+    # 800 + 240 exceeds 1,020, 800 - 64 + 240 does not
+    before, after = await credit(64, (200 + 60) % 256)
+    assert before > CREDITS_MAX >= after
+
+    # 976 - 16 + 64 exceeds 1,020 even after the packet
+    before, after = await credit(16, (260 + 16) % 256)
+    assert after > CREDITS_MAX
+
+    # The refused value still counts as the last one
+    before, after = await credit(0, (276 + 4) % 256)
+    assert after == 976
+
+
+@cocotb.test()
 async def release_with_delivery(dut):
     """A release is checked against the held count plus the delivery of the
     same cycle: a packet delivered and released in one cycle is no error,
