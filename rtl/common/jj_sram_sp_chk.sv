@@ -2,55 +2,50 @@
 // jj_sram_sp_chk.sv : Access rule assertions for jj_sram_sp
 // ============================================================================
 
+// The wrapper has no reset, so the checker is not bound to it. Each unit
+// that owns banks instantiates one per bank from its own bound checker,
+// with the reset of that unit.
 module jj_sram_sp_chk #(
     parameter int WORDS      = 64,
     parameter int ADDR_WIDTH = 6
 ) (
     input logic                  clk,
+    input logic                  rst,
     input logic                  en,
     input logic                  we,
     input logic [ADDR_WIDTH-1:0] addr,
     input logic                  sleep
 );
 
-  // The first edge is skipped because flops with synchronous reset still
-  // hold their initial values there. The wrapper has no reset port, so the
-  // flag starts from a declaration value.
-  /* verilator lint_off PROCASSINIT */ logic armed = 1'b0;  // Checker flag, never synthesized
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk) begin
-    armed <= 1'b1;
-  end
-
   default clocking @(posedge clk);
   endclocking
 
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default disable iff (!reset_seen || rst);
+
   // Access rules
   enable_known :
-  assert property (disable iff (!armed) !$isunknown(en));
+  assert property (!$isunknown(en));
 
   access_known :
-  assert property (disable iff (!armed) en |-> !$isunknown({we, addr}));
+  assert property (en |-> !$isunknown({we, addr}));
 
   address_in_range :
-  assert property (disable iff (!armed) en |-> (32'(addr) < WORDS));
+  assert property (en |-> (32'(addr) < WORDS));
 
   no_access_asleep :
-  assert property (disable iff (!armed) sleep |-> !en);
+  assert property (sleep |-> !en);
 
   sleep_idle_change :
-  assert property (disable iff (!armed) $changed(sleep) |-> !en);
+  assert property ($changed(sleep) |-> !en);
 
 endmodule
-
-bind jj_sram_sp jj_sram_sp_chk #(
-    .WORDS     (WORDS),
-    .ADDR_WIDTH(ADDR_WIDTH)
-) u_jj_sram_sp_chk (
-    .clk  (clk),
-    .en   (en),
-    .we   (we),
-    .addr (addr),
-    .sleep(sleep)
-);

@@ -75,6 +75,21 @@ module jj_replay_buf_chk
   two_accesses_at_most :
   assert property (disable iff (!reset_seen || rst) $countones(bank_en) <= 2);
 
+  // RAM access rules of every bank, armed with the reset of this unit
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    jj_sram_sp_chk #(
+        .WORDS     (BANK_ROWS),
+        .ADDR_WIDTH(ROW_BITS)
+    ) u_jj_sram_sp_chk (
+        .clk  (clk),
+        .rst  (rst),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .sleep(bank_sleep[b])
+    );
+  end
+
   // ==========================================================================
   // Stored entries
   // ==========================================================================

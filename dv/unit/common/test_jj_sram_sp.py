@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 
 from runner import SimulationFailed, run
 
-SOURCES = ["rtl/common/jj_sram_sp.sv", "rtl/common/jj_sram_sp_chk.sv"]
+SOURCES = ["rtl/common/jj_sram_sp.sv", "rtl/common/jj_sram_sp_chk.sv", "dv/unit/common/jj_sram_sp_tb.sv"]
 CYCLES = 4000
 
 # Read data states of the reference model
@@ -33,10 +33,12 @@ def drive(dut, en=0, we=0, addr=0, wdata=0, sleep=0):
     dut.sleep.value = sleep
 
 
-async def start(dut):
+async def start(dut, reset=True):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     drive(dut)
+    dut.rst.value = int(reset)
     await FallingEdge(dut.clk)
+    dut.rst.value = 0
 
 
 # ============================================================================
@@ -124,6 +126,24 @@ async def access_on_wake(dut):
 
 
 @cocotb.test()
+async def access_before_reset(dut):
+    """The checker arms at the first reset, so an access to a sleeping RAM
+    before it passes."""
+    await start(dut, reset=False)
+    drive(dut, sleep=1)
+    await FallingEdge(dut.clk)
+    drive(dut, en=1, sleep=1)
+    await FallingEdge(dut.clk)
+    drive(dut)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test()
 async def address_out_of_range(dut):
     await start(dut)
     await FallingEdge(dut.clk)
@@ -146,7 +166,7 @@ BUILDS = [
 
 @pytest.mark.parametrize("parameters", BUILDS, ids=lambda p: "-".join(f"{k}{v}" for k, v in p.items()))
 def test_jj_sram_sp(parameters):
-    run("jj_sram_sp", "test_jj_sram_sp", sources=SOURCES, parameters=parameters, testcase="random_traffic")
+    run("jj_sram_sp_tb", "test_jj_sram_sp", sources=SOURCES, parameters=parameters, testcase="random_traffic")
 
 
 @pytest.mark.parametrize(
@@ -159,5 +179,10 @@ def test_jj_sram_sp(parameters):
 )
 def test_jj_sram_sp_chk(testcase, assertion):
     with pytest.raises(SimulationFailed) as failure:
-        run("jj_sram_sp", "test_jj_sram_sp", sources=SOURCES, parameters={"WORDS": 48, "WIDTH": 72}, testcase=testcase)
-    assert f"Assertion failed in jj_sram_sp.u_jj_sram_sp_chk.{assertion}" in failure.value.log.read_text()
+        run("jj_sram_sp_tb", "test_jj_sram_sp", sources=SOURCES, parameters={"WORDS": 48, "WIDTH": 72}, testcase=testcase)
+    assert f"Assertion failed in jj_sram_sp_tb.u_jj_sram_sp_chk.{assertion}" in failure.value.log.read_text()
+
+
+def test_jj_sram_sp_chk_before_reset():
+    run("jj_sram_sp_tb", "test_jj_sram_sp", sources=SOURCES, parameters={"WORDS": 48, "WIDTH": 72},
+        testcase="access_before_reset")
