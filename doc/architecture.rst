@@ -234,7 +234,13 @@ Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj
 
 The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
-The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle. A release read takes the next flit and, from the other half, the one after it into an output queue of three payloads, when the queue has room for them and neither half's skid is full. A flit read in cycle T returns in T+1 and can be released in T+2, so three entries are the fewest that keep one release per cycle. An arrival writes its half directly. When that half is being read or the target bank was asleep in the cycle before, the arrival waits in the one-entry skid of its half and is written in the next cycle, because a half with a full skid is not read. A cycle without a read of a half can drain its skid and write the other half's arrival together. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty it reaches the RX unpacker in the same cycle (bypass). The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue. The checker announces that flit on ``rob.next_valid`` and ``rob.next_seq``, so in normal running the reorder banks sleep entirely. The same announcement lets the buffer look up whether the flit is already stored one cycle before its write, so the arrival reaches the bank enables without a select over every sequence.
+The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle, and a release read has the port of its half before any write. A release read takes the next flit and, from the other half, the one after it into an output queue of three payloads, when the queue has room for them. A flit read in cycle T returns in T+1 and can be released in T+2, so three entries are the fewest that keep one release per cycle, and in steady release each half is read in every other cycle. An arrival writes its half directly when the half is not read, has no skid entry to drain and its bank was awake in the cycle before. Otherwise it waits in the skid of its half, which holds four flits, and a half that is not read writes one skid entry to its bank per cycle. A release read of a flit that still waits in the skid takes it from the skid entry, which is then never written to its bank. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty and no read of the flits after it starts in the same cycle, it reaches the RX unpacker in that cycle (bypass).
+
+The RX checker announces every data flit one cycle before its write on ``rob.next_valid`` and ``rob.next_seq``. The buffer uses the announcement in three ways, each registered so that the arrival reaches the bank enables without a select over every sequence. It looks up whether the flit is already stored. It marks a flit that will fill the hole at R while the flit after it is stored (``follow_q``), and in the arrival cycle the release reads then start at the flit after it. The filling flit enters the output queue and leaves in the next cycle, and the held flits follow one per cycle, as the Interface Specification, section 7.3, requires. These reads take the port from the announcement alone and count only if the arrival is taken, so a flit that fails its CRC check costs one cycle of port time. Finally the announcement opens the clock of the skid entry that would take the arrival, only when the arrival cannot go straight to the output queue.
+
+In steady release a half has its port free in every other cycle, so its skid grows only while more than one arrival in two goes to that half. New flits and go-back walks carry consecutive sequence numbers and alternate between the halves. The excess therefore comes from selective replays, which fill the at most four tracked holes of the RX checker, from the step where one such stream gives way to another, and from an arrival to a bank that was asleep. Four replays of one half back to back add two entries, and the other sources one each. A half whose skid is full and which has an arrival announced is not read from its bank in that cycle, so a skid entry is written and nothing is dropped. The argument that this hold-off never arises from a conforming far end is read from the retry rules and is not proved. At the unit's own ports any arrival order is possible, and the hold-off then bounds only progress, because one half has at most DEPTH/2 rows to fill.
+
+The sleep of every bank is decided one cycle ahead and held in a register. A bank is awake while it holds a flit, and from one cycle ahead for a data flit at the RX checker's sequence stage that will not go straight to the output queue, so in normal running the reorder banks sleep entirely.
 
 The power manager's ``datapath_sleep`` puts every replay and reorder bank to sleep from the next cycle, and the banks drop their contents. This is safe because SLEEP is entered only with an empty replay buffer and nothing unreleased at the receiver, and the bound checkers assert that no bank holding a live entry, a skid entry or the offered replay is asleep. New flits wait while ``datapath_sleep`` is high. After it falls, each bank wakes as before and is accessed only after a full cycle awake.
 
@@ -260,7 +266,7 @@ Lane transmit    Lane FIFO of 6 flits
 Retry control    Selective queue of 8 sequence numbers
 Lane receive     Deskew delay lines of 8 words per lane
 RX checker       Hole table of 4 entries and one request register
-Reorder buffer   Output queue of 3 payloads and one skid entry per half
+Reorder buffer   Output queue of 3 payloads and a skid of 4 payloads per half
 RX unpacker      Output register and one skid register
 ===============  =============================================================
 

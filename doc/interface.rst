@@ -1037,8 +1037,8 @@ Replay walk               Selective request for an entry that   Merged, and the 
 Replay read               Selective request for an entry        Queued again, and the entry is
                           already read and waiting to be sent   sent twice
 Reorder half              Write and release read in the same    The release goes first and the
-                          half                                  write waits in a one-entry skid,
-                                                                with no visible effect
+                          half                                  write waits in the skid of its
+                                                                half, with no visible effect
 Reorder entry             A flit arrives for a stored sequence  The stored copy is kept and the
                                                                 arrival is a duplicate
 MSG field                 Several messages due                  Priority of section 7.5

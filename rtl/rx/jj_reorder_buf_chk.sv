@@ -9,36 +9,48 @@ module jj_reorder_buf_chk
     parameter int unsigned FILL_BITS   = 3,
     parameter int unsigned DEPTH       = 256,
     parameter int unsigned BANKS       = 4,
+    parameter int unsigned BANK_WORDS  = 64,
     parameter int unsigned ADDR_BITS   = 6,
-    parameter int unsigned INDEX_BITS  = 8
+    parameter int unsigned INDEX_BITS  = 8,
+    parameter int unsigned SKID_DEPTH  = 4
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     clear,
-    input logic                     valid,
-    input logic                     ready,
-    input payload_t                 payload,
-    input logic                     wr_valid,
-    input seq_t                     wr_seq,
-    input payload_t                 wr_payload,
-    input seq_t                     release_seq,
-    input seq_t                     read_seq,
-    input seq_t                     ack,
-    input logic     [FILL_BITS-1:0] occupied,
-    input logic     [          1:0] skid_valid,
-    input logic     [          1:0] drain,
-    input logic     [          1:0] write_direct,
-    input logic     [          1:0] to_skid,
-    input logic     [          1:0] read_half,
-    input logic                     read_second,
-    input logic                     read_first,
-    input logic                     direct,
-    input logic     [    DEPTH-1:0] present,
-    input logic     [    BANKS-1:0] bank_sleep,
-    input logic     [    BANKS-1:0] sleep_prev,
-    input logic     [    BANKS-1:0] bank_access,
-    input logic                     sleep_all
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        clear,
+    input logic                        valid,
+    input logic                        ready,
+    input payload_t                    payload,
+    input logic                        wr_valid,
+    input seq_t                        wr_seq,
+    input payload_t                    wr_payload,
+    input seq_t                        release_seq,
+    input seq_t                        read_seq,
+    input seq_t                        ack,
+    input logic     [   FILL_BITS-1:0] occupied,
+    input logic     [2*SKID_DEPTH-1:0] skid_valid,
+    input logic     [  INDEX_BITS-1:0] skid_index  [2*SKID_DEPTH],
+    input logic     [             1:0] drain,
+    input logic     [             1:0] write_direct,
+    input logic     [             1:0] to_skid,
+    input logic     [             1:0] park_q,
+    input logic     [             1:0] blocked,
+    input logic     [             1:0] read_half,
+    input logic                        read_second,
+    input logic                        read_first,
+    input logic                        follow_q,
+    input logic                        direct,
+    input logic     [       DEPTH-1:0] present,
+    input logic     [       BANKS-1:0] bank_sleep,
+    input logic     [       BANKS-1:0] sleep_prev,
+    input logic     [       BANKS-1:0] bank_access,
+    input logic     [       BANKS-1:0] bank_we,
+    input logic     [   ADDR_BITS-1:0] bank_addr   [       BANKS],
+    input logic                        sleep_all
 );
+
+  localparam int unsigned SKIDS = 2 * SKID_DEPTH;
+
+  typedef logic [INDEX_BITS-1:0] index_t;
 
   default clocking @(posedge clk);
   endclocking
@@ -82,17 +94,67 @@ module jj_reorder_buf_chk
   pair_needs_first :
   assert property (read_second |-> read_first);
 
-  direct_excludes_read :
-  assert property (direct |-> !read_first);
+  // A read and an arrival at read_seq meet only where the reads follow it
+  direct_with_read :
+  assert property (direct && read_first |-> follow_q);
 
-  // One access per half, and a skid is never overwritten
+  // ==========================================================================
+  // Ports and skid
+  // ==========================================================================
+
+  // One access per half, and a skid entry is never overwritten
   for (genvar half = 0; half < 2; half++) begin : g_half
-    half_single_access :
-    assert property (read_half[half] |-> !drain[half] && !write_direct[half] && !skid_valid[half]);
+    logic full;
 
-    skid_free :
-    assert property (to_skid[half] |-> !skid_valid[half] || drain[half]);
+    assign full = &skid_valid[half*SKID_DEPTH+:SKID_DEPTH];
+
+    half_single_access :
+    assert property (read_half[half] |-> !drain[half] && !write_direct[half]);
+
+    drain_or_write :
+    assert property (!(drain[half] && write_direct[half]));
+
+    skid_room :
+    assert property (to_skid[half] |-> !full || drain[half]);
+
+    // The parked entry was clocked on the announcement
+    park_announced :
+    assert property (to_skid[half] |-> park_q[half]);
+
+    blocked_only_full :
+    assert property (blocked[half] |-> full);
   end
+
+  // Every skid entry holds a stored flit of its own half, once
+  logic skid_twice;
+
+  always_comb begin
+    skid_twice = 1'b0;
+    for (int a = 0; a < SKIDS; a++) begin
+      for (int b = a + 1; b < SKIDS; b++) begin
+        if (skid_valid[a] && skid_valid[b] && skid_index[a] == skid_index[b]) begin
+          skid_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  skid_unique :
+  assert property (!skid_twice);
+
+  for (genvar entry = 0; entry < SKIDS; entry++) begin : g_entry
+    localparam int unsigned HALF = entry / SKID_DEPTH;
+
+    skid_stored :
+    assert property (skid_valid[entry] |-> present[skid_index[entry]]);
+
+    skid_own_half :
+    assert property (skid_valid[entry] |-> 32'(skid_index[entry][0]) == HALF);
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
 
   // Bank sleep. A skid entry is marked present, so it counts as held.
   logic [BANKS-1:0] holding;
@@ -104,6 +166,30 @@ module jj_reorder_buf_chk
     end
   end
 
+  no_sleep_with_flit :
+  assert property ((bank_sleep & holding) == '0);
+
+  asleep_after_sleep_all :
+  assert property (sleep_all |=> bank_sleep == '1);
+
+  access_awake_twice :
+  assert property ((bank_access & (bank_sleep | sleep_prev)) == '0);
+
+  // RAM access rules of every bank, armed with the reset of this unit
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    jj_sram_sp_chk #(
+        .WORDS     (BANK_WORDS),
+        .ADDR_WIDTH(ADDR_BITS)
+    ) u_jj_sram_sp_chk (
+        .clk  (clk),
+        .rst  (rst),
+        .en   (bank_access[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .sleep(bank_sleep[bank])
+    );
+  end
+
   // ==========================================================================
   // Release reference
   // ==========================================================================
@@ -111,15 +197,15 @@ module jj_reorder_buf_chk
   // flit of the window above expected that has arrived and is not yet
   // released, and copy keeps its payload.
 
-  // Arrivals to one half keep its skid full and hold off the release read,
-  // so the bound grows with the half window
+  // Arrivals to one half can keep its skid full and hold off its bank reads
+  // only as long as the half has free rows, so the bound grows with the half
+  // window
   localparam int unsigned PROGRESS_CYCLES = DEPTH / 2 + 8;
   localparam int unsigned STALL_BITS = $clog2(PROGRESS_CYCLES + 1);
 
-  typedef logic [INDEX_BITS-1:0] index_t;
-
   logic                      pop;
   seq_t                      expected;
+  index_t                    expected_index;
   logic                      in_window;
   logic     [     DEPTH-1:0] delivered;
   payload_t                  copy            [DEPTH];
@@ -127,14 +213,15 @@ module jj_reorder_buf_chk
   payload_t                  release_payload;
   logic     [STALL_BITS-1:0] stall;
 
-  assign pop       = valid && ready;
-  assign in_window = seq_t'(wr_seq - expected) < seq_t'(DEPTH);
+  assign pop            = valid && ready;
+  assign expected_index = index_t'(expected);
+  assign in_window      = seq_t'(wr_seq - expected) < seq_t'(DEPTH);
 
   // A flit can arrive and leave in the same cycle
   always_comb begin
-    if (delivered[index_t'(expected)]) begin
+    if (delivered[expected_index]) begin
       release_known   = 1'b1;
-      release_payload = copy[index_t'(expected)];
+      release_payload = copy[expected_index];
     end else begin
       release_known   = wr_valid && wr_seq == expected;
       release_payload = wr_payload;
@@ -153,9 +240,9 @@ module jj_reorder_buf_chk
         copy[index_t'(wr_seq)]      <= wr_payload;
       end
       if (pop) begin
-        delivered[index_t'(expected)] <= 1'b0;
+        delivered[expected_index] <= 1'b0;
       end
-      stall <= (delivered[index_t'(expected)] && !valid) ? stall + 1'b1 : '0;
+      stall <= (delivered[expected_index] && !valid) ? stall + 1'b1 : '0;
     end
   end
 
@@ -173,14 +260,38 @@ module jj_reorder_buf_chk
   release_progress :
   assert property (32'(stall) < PROGRESS_CYCLES);
 
-  no_sleep_with_flit :
-  assert property ((bank_sleep & holding) == '0);
+  // ==========================================================================
+  // Release of a run behind a filled hole
+  // ==========================================================================
+  // A flit that arrives at expected with the next flit already delivered
+  // fills a hole. The filling flit must leave in the next cycle and every
+  // flit delivered before the fill right after it, one per cycle, while the
+  // stream stays ready and no skid holds off a bank read.
 
-  asleep_after_sleep_all :
-  assert property (sleep_all |=> bank_sleep == '1);
+  logic             fill;
+  logic             run_active;
+  logic [DEPTH-1:0] run_held;
 
-  access_awake_twice :
-  assert property ((bank_access & (bank_sleep | sleep_prev)) == '0);
+  assign fill = wr_valid && wr_seq == expected && !delivered[expected_index] &&
+      delivered[index_t'(expected_index + 1'b1)] && ready && blocked == '0;
+
+  // The run goes on while the flit after the one leaving was held at the fill
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      run_active <= 1'b0;
+    end else if (fill) begin
+      run_active <= 1'b1;
+      run_held   <= delivered;
+    end else begin
+      run_active <= run_active && pop && blocked == '0 && run_held[index_t'(expected_index+1'b1)];
+      if (pop) begin
+        run_held[expected_index] <= 1'b0;
+      end
+    end
+  end
+
+  release_run_rate :
+  assert property (run_active |-> valid);
 
 endmodule
 
@@ -189,8 +300,10 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .FILL_BITS  (QUEUE_BITS + 1),
     .DEPTH      (DEPTH),
     .BANKS      (BANKS),
+    .BANK_WORDS (BANK_WORDS),
     .ADDR_BITS  (ADDR_BITS),
-    .INDEX_BITS (INDEX_BITS)
+    .INDEX_BITS (INDEX_BITS),
+    .SKID_DEPTH (SKID_DEPTH)
 ) u_jj_reorder_buf_chk (
     .clk         (clk),
     .rst         (rst),
@@ -206,16 +319,22 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .ack         (status.ack),
     .occupied    (occupied),
     .skid_valid  (skid_valid),
+    .skid_index  (skid_index),
     .drain       (drain),
     .write_direct(write_direct),
     .to_skid     (to_skid),
+    .park_q      (park_q),
+    .blocked     (blocked),
     .read_half   (read_half),
     .read_second (read_second),
     .read_first  (read_first),
+    .follow_q    (follow_q),
     .direct      (direct),
     .present     (present),
     .bank_sleep  (bank_sleep),
     .sleep_prev  (sleep_prev),
     .bank_access (bank_access),
+    .bank_we     (bank_we),
+    .bank_addr   (bank_addr),
     .sleep_all   (sleep_all)
 );

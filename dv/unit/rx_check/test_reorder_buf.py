@@ -174,11 +174,129 @@ async def repeated_writes_released_once(dut):
 
 
 # ============================================================================
+# Release of a run held behind a hole
+# ============================================================================
+
+
+class Schedule:
+    """Writes chosen cycle by cycle, each announced in the cycle before, with
+    the stream always ready and every release recorded with its cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.depth = int(dut.DEPTH.value)
+        self.cycle = 0
+        self.announced = None
+        self.written = {}
+        self.released = {}
+        self.next_release = 0
+        self.skid_most = [0, 0]
+        self.blocked = 0
+
+    async def start(self):
+        await Bench(self.dut, 0).start()
+
+    async def step(self, number=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        if self.announced is None:
+            dut.wr_valid.value = 0
+        else:
+            dut.wr_valid.value = 1
+            dut.wr_seq.value = self.announced % SEQ_SPACE
+            dut.wr_payload.value = payload_of(self.announced)
+            self.written[self.announced] = self.cycle
+        dut.next_valid.value = int(number is not None)
+        dut.next_seq.value = (number or 0) % SEQ_SPACE
+        self.announced = number
+        dut.out_ready.value = 1
+        await ReadOnly()
+        rob = dut.u_reorder_buf
+        skid = int(rob.skid_valid.value)
+        depth = len(rob.skid_valid) // 2
+        for half in range(2):
+            used = bin((skid >> (half * depth)) & ((1 << depth) - 1)).count("1")
+            self.skid_most[half] = max(self.skid_most[half], used)
+        self.blocked += int(int(rob.blocked.value) != 0)
+        if int(dut.out_valid.value):
+            assert int(dut.out_payload.value) == payload_of(self.next_release), \
+                f"payload of flit {self.next_release} wrong"
+            self.released[self.next_release] = self.cycle
+            self.next_release += 1
+
+    def in_window(self, number):
+        return number < self.next_release + self.depth
+
+    def check_run(self, fill, last):
+        """The filling flit leaves in the cycle after its write and every
+        flit up to last in the cycles after it."""
+        start = self.written[fill] + 1
+        late = [(number, self.released.get(number)) for number in range(fill, last + 1)
+                if self.released.get(number) != start + number - fill]
+        assert not late, f"run from {fill} written in cycle {self.written[fill]}: " \
+            f"{len(late)} flits off one per cycle from cycle {start}, first {late[:4]}"
+
+
+async def hold_and_fill(dut, missing, late_fills):
+    """Stores flits 1 to DEPTH-1 except those in missing, fills flit 0 and
+    then sends the flits of late_fills at the given offsets after the fill
+    and a new flit in every other cycle that the window allows. Returns the
+    schedule and the first flit never sent."""
+    schedule = Schedule(dut)
+    depth = schedule.depth
+    await schedule.start()
+    for number in range(1, depth):
+        await schedule.step(None if number in missing else number)
+    for _ in range(8):
+        await schedule.step()
+    await schedule.step(0)
+    pending = dict(late_fills)
+    high = depth
+    for offset in range(2 * depth + 16):
+        number = pending.pop(offset, None)
+        if number is None and schedule.in_window(high):
+            number = high
+            high += 1
+        await schedule.step(number)
+    for _ in range(depth + 16):
+        await schedule.step()
+    return schedule, high
+
+
+@cocotb.test()
+async def full_hold_released_per_cycle(dut):
+    """DEPTH-1 flits held behind flit 0: from the cycle after flit 0 is
+    written, it and every held flit leave one per cycle while new flits
+    keep arriving as the window opens."""
+    schedule, high = await hold_and_fill(dut, missing=(), late_fills={})
+    schedule.check_run(0, schedule.depth - 1)
+    assert schedule.next_release == high, f"{high - schedule.next_release} flits never released"
+
+
+@cocotb.test()
+async def held_run_with_same_half_fills(dut):
+    """Four even holes near the end of the window are filled back to back
+    during the release, so one half takes five arrivals in five cycles while
+    its bank is read in every other cycle. The run before the first of them
+    still leaves one flit per cycle."""
+    depth = int(dut.DEPTH.value)
+    missing = [depth - 2 * k for k in range(1, 5)]
+    middle = depth // 3
+    fills = {middle + k: number for k, number in enumerate(sorted(missing))}
+    schedule, high = await hold_and_fill(dut, missing=set(missing), late_fills=fills)
+    schedule.check_run(0, min(missing) - 1)
+    assert schedule.next_release == high, f"{high - schedule.next_release} flits never released"
+    dut._log.info("skid entries in use at most %s, hold-off in %d cycles", schedule.skid_most, schedule.blocked)
+    assert schedule.blocked == 0
+
+
+# ============================================================================
 # pytest items
 # ============================================================================
 
 
-@pytest.mark.parametrize("depth", [64, 256])
+@pytest.mark.parametrize("depth", [64, 128, 256])
 def test_reorder_buf(depth):
     run(
         "jj_reorder_buf_tb",
