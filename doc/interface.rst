@@ -585,13 +585,13 @@ A trusted null header with SEQ n and d = d(n, R) makes the sequences H to n-1 mi
 
 The flit at R is released as soon as it is present and the RX stream logic can take it, and R then advances. Release runs at up to one flit per cycle. A released flit is covered by the ACK and, unless the link goes down, always reaches the RX stream. A flit counts as stored from its sequence check on, including while it waits to be written, so a copy that arrives meanwhile is a duplicate. A flit that arrives at R bypasses the buffer only when the flit after it is not stored, no release read is in flight and the stream logic is ready, so the bypass never changes the release order. A stall of rx_tready stops release, so the ACK stops and the far transmitter stops at its window, with no replay.
 
-When a data flit fills the missing sequence number at R and flits are stored after it, the filling flit and every stored flit after it up to the next missing sequence number are released in consecutive cycles, one flit per cycle, whatever arrives meanwhile. This holds at every DEPTH and width while rx_tready is high from the cycle in which the filling flit's last word arrives until the last of these beats is taken, and the link stays up. The beats then follow the times in the table below, where L is the cycle in which phy_rx_valid presents the last word of the filling flit on the latest lane. The figures assume no lane skew and no bit offset, and skew and bit offsets add their words as in section 2.8.
+When a data flit fills the missing sequence number at R while the flit at R + 1 is stored, the filling flit and every stored flit after it up to the next missing sequence number are released in consecutive cycles, one flit per cycle, whatever arrives meanwhile. This holds at every DEPTH and width while rx_tready is high from the cycle in which the filling flit's last word arrives until the last of these beats is taken, and the link stays up. The beats then follow the times in the table below, where L is the cycle in which phy_rx_valid presents the last word of the filling flit on the latest lane. The figures assume no lane skew and no bit offset, and skew and bit offsets add their words as in section 2.8.
 
 =========================================  =====================================
 Beat                                       Presented in cycle
 =========================================  =====================================
 Filling flit at R                          L + 14, one cycle later than a flit
-                                           at R with nothing stored after it
+                                           at R whose next flit is not stored
 Stored flit at R + k, for every k up to    L + 14 + k
 the next missing sequence number
 =========================================  =====================================
