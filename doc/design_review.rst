@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T3 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T3 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -132,6 +132,25 @@ T3   The far end's lanes stop for SLEEP while the    Medium    Every word that a
      stages of lane receive. phy_rx_lane_up low                deskew for 9 valid words after                last_flit_before_lanes_stop, with skew and
      cleared the lane at once, so the flit was                 phy_rx_lane_up falls and then aligns afresh.  bit offsets.
      dropped and counted nowhere.
+U1   DEPTH-1 flits are held behind a hole and the    Medium    Release reads go before skid writes, and      Reorder unit tests
+     hole is filled while arrivals go on. A run of             each half has a skid of four entries that a   full_hold_released_per_cycle and
+     arrivals to one reorder half kept its                     read can take a flit from. The reads of the   held_run_with_same_half_fills at DEPTH 64,
+     one-entry skid full, and a half with a full               held flits start in the arrival cycle of the  128 and 256. Checker assertion
+     skid was not read, so the oldest held flit                filling flit, which then leaves one cycle     release_run_rate.
+     could wait about DEPTH/2 cycles. Two cycles               later, with the held flits right behind it.
+     without a release also passed between the
+     filling flit and the flit after it.
+U2   A CREDIT arrives in the cycle in which a        Low       The limit is checked after the consumption    Credit manager unit test
+     packet takes credits of its class and fits the            of the same cycle, as section 4.4 now         limit_after_consumption, at one and four
+     1,020 limit only after that packet. The credit            states.                                       classes. Credit manager proof.
+     manager checked the limit before the
+     consumption, refused the return and raised
+     PROTOCOL.
+U3   A testbench clocks a RAM bank before its        Low       The RAM checker takes a reset and arms at     RAM wrapper unit test access_before_reset,
+     unit's first reset. The RAM checker armed at              its first reset. The checker of each unit     and the RAM checker cases of that test.
+     its first clock edge, because the wrapper has             that owns banks instantiates one per bank
+     no reset, so it could fire on the random                  with its own reset.
+     values of the bank enables.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review

@@ -21,15 +21,18 @@ Package and tables        dv/unit/pkg               CRC against a bitwise Python
                                                     and syndromes against galois, GF(2^8)
                                                     products, null flits and late-stamp columns,
                                                     scrambler, training word
-Wrappers                  dv/unit/common            RAM wrapper with sleep and access checks,       Written
+Wrappers                  dv/unit/common            RAM wrapper with sleep and access checks, the   Written
+                                                    RAM checker silent before the first reset,
                                                     synchronizer, reset synchronizer, clock gate
 TX slot packer            dv/unit/tx_packer         Packing against a Python packer, close rule,    Written
                                                     credit gate, starved class, framing errors,
                                                     resynchronization after link-down, full rate
                                                     with 64-byte packets, slots_held
 Credit manager            dv/unit/credit_mgr        Grant and returns against a model, held         Written
-                                                    credits across link-down, protocol errors,
-                                                    one and four classes
+                                                    credits across link-down, protocol errors, a
+                                                    CREDIT in the cycle of a consumption that fits
+                                                    the limit only after it and one that exceeds
+                                                    it after it, one and four classes
 CRC pipe                  dv/unit/jj_crc_pipe       Random spans against the bitwise CRC            Written
 Flit builder              dv/unit/jj_flit_builder   CRC against the bitwise CRC and parity against  Written
                                                     reedsolo and galois for random and corner
@@ -59,7 +62,11 @@ RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, dup
                                                     wrap, long stalls, reorder full, reset in mid-
                                                     traffic, against a Python receiver model. The
                                                     reorder buffer alone with copies of flits in a
-                                                    bank, in its output queue or released
+                                                    bank, in its output queue or released, and
+                                                    DEPTH-1 flits held behind a hole released one
+                                                    per cycle after the fill at DEPTH 64, 128 and
+                                                    256, with new flits arriving and with four
+                                                    holes of one half filled back to back
 RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
                                                     after link-down, invalid descriptor
 Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written
@@ -346,7 +353,9 @@ Credits                 Value wrap modulo 256 per class, available at 0 and at 1
 Packing                 Packet spanning 2 to 18 flits, pad code at each slot, four
                         descriptors in one flit, close on missing credits
 Reorder                 Bypass, store, release of an even and odd pair, skid in use,
-                        write to both halves in one cycle
+                        skid full with an arrival to park, release read from a skid
+                        entry, reads that start with a filling arrival, write to both
+                        halves in one cycle
 Replay                  Bank collision, walk skipping freed entries, queue full, request
                         merged into the walk
 FEC                     Correction in each codeword, uncorrectable by each syndrome

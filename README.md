@@ -102,16 +102,14 @@ The items below are open in this version. Each has its reason.
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
 | Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, APB crossing and the gate enables. The reorder buffer is checked to 20 steps only, because PDR did not finish in 20 minutes, so its release progress bound is not reached. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
+| Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. A sequence under way when the conditions come true does not count. `training_sequences` checks TRAIN and RETRAIN exactly on the wire, and WAKE only against a lower bound on when the far ALIGNED mark arrived. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. By reading, a WIDTH_REQ for a wider width that arrives while an earlier grant waits to be sent can let that grant go out before the returning lanes are aligned. No test reaches this case. |
 | Coverage of functions | Verilator 5.052 records no hit for an arm of a function whose only statement is a return (`window_of`, `own_depth`, `width_clamp`, `gf_mul`), although the tests run it, so those arms stay listed as misses and set the lowest unit figures. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
 | Counters after lost lanes and a cut flit | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. The specification now counts a transmitted flit at its first word slot, so a flit cut by LINK_EN = 0 counts, and `test_hunt_link_en_toggle` still accepts up to one more count for each cut flit rather than the exact figure. |
-| Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
-| Credit limit check | The credit manager checks the limit of 1,020 outstanding credits before the consumption of the same cycle, so it can refuse a CREDIT message that would fit after it. The specification does not say which order applies. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
-| Checkers at time zero | Every unit checker arms at its first reset. The checker of the RAM wrapper has no reset input and arms at its first clock edge, so a testbench that clocks a RAM before reset can still fire it. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
 | CI time | The CI of a landing aims at under 45 minutes on this machine. The last measured CI run of the previous version took 55 minutes. In this version the link testbench builds take half the machine and the proofs run four at a time. Its local `.ci/run` shared the machine with two layout runs and other simulations, took 45 minutes for `make test` alone, and was not timed on an idle machine, so the target is not shown as met. |
