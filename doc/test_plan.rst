@@ -235,6 +235,31 @@ training_sequences         Whole training sequences on the wire of both directio
                            lane skew and bit offsets. At least 64 (8 in the wake)
                            sequences whose every word carries ALIGNED = 1, and in the
                            wake start after the far ALIGNED mark can have arrived
+countdown_retrain          Each retrain cause during a width change of end a under       Written, LANES 8
+                           traffic, narrowing and widening in turn: RETRAIN_REQ at end   and 4 long, an
+                           a, RETRAIN_REQ at end b, CRC failures towards end a up to     expected failure
+                           CRC_THRESHOLD, and a receive lane of end a lost for 300
+                           cycles. Each cause at countdown 31, 16 and 1 and at the
+                           switch flit, 16 cases in one run at LANES 16, 8 and 4. The
+                           strobe of end a is held low from the word slot that would
+                           take the chosen header until the cause has reached end a,
+                           so the trigger arises after that stamp. Each case checks
+                           the switch flit at the new width 31 flits after countdown
+                           31, training after it with the new width in the training
+                           words, RETRAIN from end a in the switch flit or up to 8
+                           flits later for its own causes and none for end b's, one
+                           retrain in RETRAINS at each end, no link-down, TX_WIDTH,
+                           RX_WIDTH, SWITCH_SEQ, interrupts, counters and delivery
+wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written, LANES 8
+                           IDLE_ENTRY while the responder sleeps, and with both ends in  and 4 long, an
+                           IDLE_ENTRY at the requester and at the responder, in one      expected failure
+                           run. Strobes held low keep the ends in those states. The
+                           whole training sequences of each end on the wire, exactly
+                           64 in RETRAIN and 8 in WAKE counted from the far ALIGNED
+                           word (taken in between its arrival and 16 cycles later),
+                           RETRAINS of 1 or 0 to match, the RETRAIN or IDLE_EXIT
+                           interrupt, no IDLE_ACK or data out of turn after the wake,
+                           and delivery of the traffic offered after it
 status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
                            equals the go-backs seen on the wire, and DROPPED rises on
                            a lane drop in mid-flit and is 0 otherwise

@@ -597,11 +597,18 @@ class WireTap:
             return
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error,
                           first_strobe=self.first_strobe)
-        self._follow_width(record)
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)
+        self._follow_width(record)
         if self.flit_error:
             record.outcome = decode(flit ^ self.flit_error, flit)
+
+        # Words framed here that were not sent as one flit, such as a flit
+        # sent at another width, fail the far receiver's check as well
+        if not record.sealed:
+            record.error = record.error or UNCORRECTABLE
+            record.outcome = decode(flit ^ self.flit_error, flit)
+            record.outcome.crc_fail = True
 
         # The far receiver takes no word of this flit, so no counter moves
         if self.flit_dropped:
@@ -671,6 +678,8 @@ class WireTap:
         if self.switches and self.switches[-1]["index"] == record.index:
             self.switches[-1]["seq"] = record.seq
             record.switch = True
+        if not record.sealed:
+            return
         message = record.flit & 0x7FF
         if message & 0x600:
             return

@@ -377,14 +377,18 @@ class WireChecker:
         """One wire flit of this direction."""
         header = header_fields(record.flit)
         self.wire_flits += 1
-        if not record.sealed:
-            self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
         outcome = record.outcome if record.corrupted else FecOutcome()
         trusted = not outcome.crc_fail
         if not outcome.dropped:
             self.rx.corrected += outcome.corrected
             self.rx.uncorrectable += int(outcome.uncorrectable)
             self.rx.crc_fail += int(outcome.crc_fail)
+
+        # The fields of an unsealed flit are not what was sent, so it takes
+        # no part in the sequence and framing checks
+        if not record.sealed:
+            self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
+            return
 
         # Null flits between a link-down and the training that follows it
         self._link_down(record, header)

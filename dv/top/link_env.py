@@ -193,6 +193,7 @@ class LinkEnv:
                         for name in "ab"}
         self.cutters = {name: BeatCutter(random.Random(self.rng.getrandbits(32)), beat_mode) for name in "ab"}
         self.strobe_phase = {"a": 0, "b": 7}
+        self.strobe_gates = {"a": None, "b": None}
         self.errors = []
         self.delivered_cycle = 0
         self.slot_wire_cycle = {}
@@ -345,6 +346,12 @@ class LinkEnv:
                 end, far = self.ends[name], self.ends[self.far(name)]
                 strobe = int(strobes[name] % 16 != 15)
                 strobes[name] += 1
+
+                # A gate can hold the strobe low, as a PHY may, with the
+                # presented words unchanged
+                gate = self.strobe_gates[name]
+                if strobe and gate is not None and gate(cycle):
+                    strobe = 0
                 end.sig["phy_tx_strobe"].value = strobe
                 words = None
                 lane_en = 0

@@ -9,7 +9,7 @@ import yaml
 from cocotb.triggers import FallingEdge
 
 from jj_channel import CODE_OF_WIDTH, WIDTH_OF_CODE
-from jj_link_model import IdleMonitor, WidthMonitor, decode_msg
+from jj_link_model import FlitFramer, IdleMonitor, LinkCounters, WidthMonitor, decode_msg
 from link_env import INT_LINK_UP, STATE_ACTIVE, STATE_NAMES, LinkEnv, Watchdog
 
 CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -227,6 +227,58 @@ class PowerEnv(LinkEnv):
             if (rx_seq + 1) & 0x3FF != (rx_seq >> 16) & 0x3FF:
                 self.errors.append(f"end {name}: asleep with ACK {rx_seq & 0x3FF} and H {(rx_seq >> 16) & 0x3FF}")
         self.check()
+
+
+    # ------------------------------------------------------------------------
+    # Steps of a walk
+    # ------------------------------------------------------------------------
+
+    async def clear_counters(self):
+        """CNT_CLEAR at both ends on a quiet link, and the channel counts from zero."""
+        for name in "ab":
+            await self.ends[name].write("CMD", CMD_CNT_CLEAR)
+        for checker in self.checkers.values():
+            checker.tx = LinkCounters()
+            checker.rx = LinkCounters()
+
+    def drop_findings(self):
+        self.errors.clear()
+        for name in "ab":
+            for monitor in (self.boards[name], self.checkers[name], self.ledgers[name], self.widths[name]):
+                monitor.errors.clear()
+            self.masks_reported[name] = self.directions[name].tap.mask_flits
+        self.idle.errors.clear()
+
+    async def recover(self, limit=40000):
+        """Bring the link back after a failed step of a walk, for the next step.
+
+        Findings are dropped until every packet has arrived and the link is
+        quiet. A flit that could not be framed leaves a wire checker out of
+        step with its sender, so each one then takes up the sender's N again.
+        """
+        for plan in self.plans.values():
+            plan.forced.clear()
+            plan.forced_seq.clear()
+        self.exact_beats = False
+        self.check = self.drop_findings
+        try:
+            await self.wait_active(limit)
+            await self.drain(limit=100000, quiet=8000)
+            await self.settle()
+            await self.wait_quiet(limit=limit)
+        finally:
+            del self.check
+        self.drop_findings()
+        for name in "ab":
+            self.idle.holding[name] = None
+            checker = self.checkers[name]
+            checker.next_new = (await self.ends[name].read("TX_SEQ")) & 0x3FF
+            checker.new_payloads = {}
+            checker.received = set()
+            checker.expected_beats.clear()
+            checker.framer = FlitFramer(self.classes)
+        self.exact_beats = True
+        await self.clear_counters()
 
 
 async def power_link_up(env, width=None):

@@ -1,0 +1,26 @@
+# ============================================================================
+# test_wake_retrain.py : Wake training against a far retrain
+# ============================================================================
+
+import pytest
+
+import link_build
+
+BUILDS = {16: dict(lanes=16, depth_a=256, depth_b=256, classes=4),
+          8: dict(lanes=8, depth_a=256, depth_b=256, classes=4),
+          4: dict(lanes=4, depth_a=256, depth_b=256, classes=4)}
+
+
+def run(testcase, lanes, **env):
+    link_build.run(testcase, **BUILDS[lanes], module="wake_retrain_tests",
+                   extra_env={key: str(value) for key, value in env.items()})
+
+
+def test_wake_far_retrain():
+    run("wake_far_retrain", 16)
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("lanes", [8, 4])
+def test_wake_far_retrain_builds(lanes):
+    run("wake_far_retrain", lanes)
