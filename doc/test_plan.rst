@@ -235,9 +235,9 @@ training_sequences         Whole training sequences on the wire of both directio
                            lane skew and bit offsets. At least 64 (8 in the wake)
                            sequences whose every word carries ALIGNED = 1, and in the
                            wake start after the far ALIGNED mark can have arrived
-countdown_retrain          Each retrain cause during a width change of end a under       Written, LANES 8
-                           traffic, narrowing and widening in turn: RETRAIN_REQ at end   and 4 long, an
-                           a, RETRAIN_REQ at end b, CRC failures towards end a up to     expected failure
+countdown_retrain          Each retrain cause during a width change of end a under       Written, an
+                           traffic, narrowing and widening in turn: RETRAIN_REQ at end   expected failure
+                           a, RETRAIN_REQ at end b, CRC failures towards end a up to
                            CRC_THRESHOLD, and a receive lane of end a lost for 300
                            cycles. Each cause at countdown 31, 16 and 1 and at the
                            switch flit, 16 cases in one run at LANES 16, 8 and 4. The
@@ -250,16 +250,17 @@ countdown_retrain          Each retrain cause during a width change of end a und
                            flits later for its own causes and none for end b's, one
                            retrain in RETRAINS at each end, no link-down, TX_WIDTH,
                            RX_WIDTH, SWITCH_SEQ, interrupts, counters and delivery
-wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written, LANES 8
-                           IDLE_ENTRY while the responder sleeps, and with both ends in  and 4 long, an
-                           IDLE_ENTRY at the requester and at the responder, in one      expected failure
-                           run. Strobes held low keep the ends in those states. The
-                           whole training sequences of each end on the wire, exactly
-                           64 in RETRAIN and 8 in WAKE counted from the far ALIGNED
-                           word (taken in between its arrival and 16 cycles later),
-                           RETRAINS of 1 or 0 to match, the RETRAIN or IDLE_EXIT
-                           interrupt, no IDLE_ACK or data out of turn after the wake,
-                           and delivery of the traffic offered after it
+wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written, an
+                           IDLE_ENTRY while the responder sleeps, and with both ends in  expected failure
+                           IDLE_ENTRY at the requester and at the responder, in one
+                           run at each of LANES 16, 8 and 4. Strobes held low keep the
+                           ends in those states. The whole training sequences of each
+                           end on the wire, exactly 64 in RETRAIN and 8 in WAKE
+                           counted from the far ALIGNED word (taken in between its
+                           arrival and 16 cycles later), RETRAINS of 1 or 0 to match,
+                           the RETRAIN or IDLE_EXIT interrupt, no IDLE_ACK after an
+                           end's training and no data out of turn, and delivery of the
+                           traffic offered after the wake
 status_counters            WINDOW_FULL counts every cycle at the window, GO_BACK_REQ     Written
                            equals the go-backs seen on the wire, and DROPPED rises on
                            a lane drop in mid-flit and is 0 otherwise
@@ -328,7 +329,7 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 

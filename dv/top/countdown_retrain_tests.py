@@ -354,6 +354,9 @@ class Walk:
         switch = switches[0]
         if switch["width"] != case.new:
             errors.append(f"{where}: switch flit {switch_index} at x{switch['width']}, x{case.new} requested")
+        if not env.directions[sender].tap.flits[switch_index].sealed:
+            errors.append(f"{where}: the switch slot at wire flit {switch_index} (cycle {switch['cycle']}) does not "
+                          f"hold a flit at x{case.new}, which the far receiver expects there. Seen: {story}")
 
         # Training after the switch flit, at the new width
         if len(trainings) != 1:
@@ -500,11 +503,15 @@ async def countdown_retrain(dut):
     if only:
         cases = [case for position, case in enumerate(cases) if str(position) in only.split(",")]
     failures = []
+    outcomes = []
     for number, case in enumerate(cases):
         dut._log.info("case %d at cycle %d: %s", number, env.cycle, case.label)
+        outcomes.append(f"case {number:2d} {case.label}: ")
         try:
             await walk.run(case)
+            outcomes[-1] += "passed"
         except AssertionError as failure:
+            outcomes[-1] += "failed"
             text = str(failure).replace("\n", "\n    ")
             failures.append(f"case {number}, {case.label}, from cycle {env.cycle}:\n    {text}")
             dut._log.error("case %d failed: %s", number, text)
@@ -528,5 +535,5 @@ async def countdown_retrain(dut):
             env.finish()
         except AssertionError as failure:
             failures.append(f"end of the walk: {failure}")
-    dut._log.info("%d of %d cases failed", len(failures), len(cases))
+    dut._log.info("%d of %d cases failed\n%s", len(failures), len(cases), "\n".join(outcomes))
     assert not failures, "\n".join(failures)

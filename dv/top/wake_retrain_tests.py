@@ -198,10 +198,13 @@ class Rounds:
         try:
             await self.wake_round(kind)
         except AssertionError as failure:
-            spans = {name: [(run["cycle"], run["end"]) for run in training_since(env, name, mark)] for name in "ab"}
-            idle = [entry[:4] for entry in env.idle.log if entry[0] >= mark]
+            runs = {name: training_since(env, name, mark) for name in "ab"}
+            spans = {name: [(run["cycle"], run["end"]) for run in runs[name]] for name in "ab"}
+            woken = min([run["cycle"] for name in "ab" for run in runs[name]] + [env.cycle])
+            idle = [entry[:4] for entry in env.idle.log if entry[0] >= woken]
             raise AssertionError(f"{failure}\nTraining runs (first word, first flit after) {spans}, idle "
-                                 f"messages (cycle, sender, message, wire flit) {idle[:12]}") from None
+                                 f"messages from cycle {woken} on (cycle, sender, message, wire flit) "
+                                 f"{idle[:8]}") from None
 
     async def wake_round(self, kind):
         env = self.env
@@ -278,17 +281,26 @@ class Rounds:
         # Traffic after the wake
         env.offer("a", 40)
         env.offer("b", 40)
-        await env.drain(limit=60000, quiet=4000)
-        await env.settle()
-        await env.wait_quiet()
         try:
-            await env.check_counters()
-            await env.check_interrupts(ALLOWED)
+            await env.drain(limit=60000, quiet=4000)
+            await env.settle()
+            await env.wait_quiet()
         except AssertionError as failure:
             errors.append(str(failure))
-        await env.clear_counters()
+
+        # No IDLE_ACK once an end has left IDLE_ENTRY for its training
+        for name in "ab":
+            runs = training_since(env, name, since)
+            stale = [entry[::3] for entry in env.idle.log
+                     if runs and entry[1] == name and entry[2] == "IDLE_ACK" and entry[0] > runs[0]["cycle"]]
+            if stale:
+                errors.insert(0, f"end {name}: IDLE_ACK after its training from cycle {runs[0]['cycle']}, at "
+                              f"(cycle, wire flit) {stale[:4]}")
         if errors:
             raise AssertionError("\n".join(errors))
+        await env.check_counters()
+        await env.check_interrupts(ALLOWED)
+        await env.clear_counters()
 
     async def recover(self):
         env = self.env
