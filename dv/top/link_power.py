@@ -266,13 +266,16 @@ class PowerEnv(LinkEnv):
             await self.drain(limit=100000, quiet=8000)
             await self.settle()
             await self.wait_quiet(limit=limit)
+            next_seq = {name: (await self.ends[name].read("TX_SEQ")) & 0x3FF for name in "ab"}
         finally:
             del self.check
+
+        # The link is quiet, so N holds still while the checkers are set
         self.drop_findings()
         for name in "ab":
             self.idle.holding[name] = None
             checker = self.checkers[name]
-            checker.next_new = (await self.ends[name].read("TX_SEQ")) & 0x3FF
+            checker.next_new = next_seq[name]
             checker.new_payloads = {}
             checker.received = set()
             checker.expected_beats.clear()
