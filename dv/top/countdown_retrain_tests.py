@@ -58,6 +58,8 @@ class Case:
     old: int
     new: int
     errors: list = field(default_factory=list)
+    flits_at: dict = field(default_factory=dict)
+    lane: int = None
 
     @property
     def label(self):
@@ -162,14 +164,16 @@ class CaseWire:
 
     @staticmethod
     def _fresh():
-        return {"countdowns": [], "retrains": [], "trainings": []}
+        return {"countdowns": [], "retrains": [], "trainings": [], "unsealed": []}
 
     def reset(self):
         self.marks = {name: self._fresh() for name in "ab"}
 
     def _flit(self, name):
         def heard(record, kind, fields):
-            if kind == "WIDTH_SWITCH":
+            if not record.sealed:
+                self.marks[name]["unsealed"].append((record.index, record.first_cycle, kind))
+            elif kind == "WIDTH_SWITCH":
                 self.marks[name]["countdowns"].append((record.index, fields["arg"], record.first_cycle))
             elif kind == "RETRAIN":
                 self.marks[name]["retrains"].append((record.index, record.first_cycle))
@@ -225,9 +229,9 @@ class Walk:
                 await env.cycles(1)
             await env.cycles(env.delay + RX_MARGIN)
         else:
-            lane = env.rng.randrange(env.widths[far].width)
-            case.lane = lane
-            env.directions[far].lane_down(lane, LANE_DOWN_CYCLES)
+            case.lane = env.rng.randrange(env.widths[far].width)
+            self.log.info("lane %d of end %s down for %d cycles", case.lane, far, LANE_DOWN_CYCLES)
+            env.directions[far].lane_down(case.lane, LANE_DOWN_CYCLES)
             await env.cycles(env.delay + RX_MARGIN)
         self.log.info("cycle %d: strobe of end %s released", env.cycle, sender)
         self.gate.held = False
@@ -342,7 +346,8 @@ class Walk:
                  f"up to wire flit {headers[-1][0]} (countdown {headers[-1][1]}), RETRAIN of end {sender} at "
                  f"{retrains[:2]}, end {far} at {far_marks['retrains'][:2]} (wire flit, cycle), training of end "
                  f"{sender} from {[(mark['cycle'], mark['index'], mark['width']) for mark in trainings][:2]} "
-                 f"(cycle, wire flit, width code)")
+                 f"(cycle, wire flit, width code), unsealed frames of end {sender} at "
+                 f"{marks['unsealed'][:3]} (wire flit, cycle, message in the first word)")
         self.log.info("%s: %s", case.label, story)
         if not switches:
             errors.append(f"{where}: the switch flit is due at wire flit {switch_index} at x{case.new}, and none "
@@ -491,7 +496,8 @@ class Walk:
 async def countdown_retrain(dut):
     """Each retrain cause at countdown 31, 16 and 1 and at the switch flit of
     a width change of end a, narrowing and widening under traffic. JJ_EVERY
-    runs both directions for every cause and point."""
+    runs both directions for every cause and point, and JJ_ONLY a list of
+    case numbers."""
     env = PowerEnv(dut, beat_mode="random", lengths=[4, 8, 16, 64], release_delay=(0, 20))
     await power_link_up(env)
     for name in "ab":
