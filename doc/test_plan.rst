@@ -266,8 +266,8 @@ countdown_retrain          Each retrain cause during a width change of end a und
                            flits later for its own causes and none for end b's, one
                            retrain in RETRAINS at each end, no link-down, TX_WIDTH,
                            RX_WIDTH, SWITCH_SEQ, interrupts, counters and delivery
-wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written, an
-                           IDLE_ENTRY while the responder sleeps, and with both ends in  expected failure
+wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written
+                           IDLE_ENTRY while the responder sleeps, and with both ends in
                            IDLE_ENTRY at the requester and at the responder, in one
                            run at each of LANES 16, 8 and 4. Strobes held low keep the
                            ends in those states. The whole training sequences of each

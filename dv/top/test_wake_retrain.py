@@ -16,8 +16,6 @@ def run(testcase, lanes, **env):
                    extra_env={key: str(value) for key, value in env.items()})
 
 
-@pytest.mark.xfail(strict=False, reason="a responder woken from IDLE_ENTRY by the far retrain sends IDLE_ACK "
-                                        "after its wake training, and data after it")
 @pytest.mark.parametrize("lanes", [16, 8, 4])
 def test_wake_far_retrain(lanes):
     run("wake_far_retrain", lanes)
