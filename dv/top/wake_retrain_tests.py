@@ -31,10 +31,6 @@ TRAIN_LIMIT = 4096
 ALLOWED = INT_LINK_UP | INT_IDLE_ENTER | INT_IDLE_EXIT | INT_RETRAIN | INT_ERRORS
 
 
-def option(name, default):
-    return type(default)(os.environ.get(name, default))
-
-
 # ============================================================================
 # Strobe holds
 # ============================================================================
