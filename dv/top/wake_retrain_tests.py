@@ -318,7 +318,7 @@ async def wake_far_retrain(dut):
     """RETRAIN_REQ with both ends asleep, at an end in IDLE_ENTRY while the
     far end sleeps, and with both ends in IDLE_ENTRY at the requester and
     at the responder. The training sequences of each end on the wire follow
-    its own state."""
+    its own state. JJ_ROUNDS picks rounds by name."""
     env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
     await power_link_up(env)
     for name in "ab":
