@@ -258,6 +258,32 @@ training_sequences         Whole training sequences on the wire of both directio
                            lane skew and bit offsets. At least 64 (8 in the wake)
                            sequences whose every word carries ALIGNED = 1, and in the
                            wake start after the far ALIGNED mark can have arrived
+countdown_retrain          Each retrain cause during a width change of end a under       Written, an
+                           traffic, narrowing and widening in turn: RETRAIN_REQ at end   expected failure
+                           a, RETRAIN_REQ at end b, CRC failures towards end a up to
+                           CRC_THRESHOLD, and a receive lane of end a lost for 300
+                           cycles. Each cause at countdown 31, 16 and 1 and at the
+                           switch flit, 16 cases in one run at LANES 16, 8 and 4. The
+                           strobe of end a is held low from the word slot that would
+                           take the chosen header until the cause has reached end a,
+                           so the trigger arises after that stamp. Each case checks
+                           the switch flit at the new width 31 flits after countdown
+                           31, training after it with the new width in the training
+                           words, RETRAIN from end a in the switch flit or up to 8
+                           flits later for its own causes and none for end b's, one
+                           retrain in RETRAINS at each end, no link-down, TX_WIDTH,
+                           RX_WIDTH, SWITCH_SEQ, interrupts, counters and delivery
+wake_far_retrain           RETRAIN_REQ with both ends asleep, at the idle requester in   Written
+                           IDLE_ENTRY while the responder sleeps, and with both ends in
+                           IDLE_ENTRY at the requester and at the responder, in one
+                           run at each of LANES 16, 8 and 4. Strobes held low keep the
+                           ends in those states. The whole training sequences of each
+                           end on the wire, exactly 64 in RETRAIN and 8 in WAKE
+                           counted from the far ALIGNED word (taken in between its
+                           arrival and 16 cycles later), RETRAINS of 1 or 0 to match,
+                           the RETRAIN or IDLE_EXIT interrupt, no IDLE_ACK after an
+                           end's training and no data out of turn, and delivery of the
+                           traffic offered after the wake
 retrain_reaches_entry      The requester retrains on a failed closing flit while the     Written
                            responder is in IDLE_ENTRY. With phy_wake_det first the
                            responder wakes. The retraining end sends exactly 64 whole
@@ -336,7 +362,7 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 
