@@ -1094,8 +1094,15 @@ Width switch              Countdown and RETRY requests          One RETRY may re
                                                                 countdown header, and any other
                                                                 waits for the countdown end
 Width switch              Countdown and a go-back walk          Independent, both proceed
-Width switch              Retrain during a countdown            The change is abandoned
-Sleep                     phy_wake_det in IDLE_ENTRY            The end goes to WAKE
+Width switch              Retrain trigger after the grant and   The change is abandoned, and the
+                          before countdown 31                   end trains at the old width
+Width switch              Retrain trigger from countdown 31     The retrain is held until the
+                          to the switch flit                    switch flit, sent at the new
+                                                                width (section 8.4)
+Sleep                     phy_wake_det in IDLE_ENTRY before     The end goes to WAKE
+                          any retrain trigger
+Sleep                     Retrain trigger in IDLE_ENTRY before  The end goes to RETRAIN
+                          or with phy_wake_det                  (section 9.3)
 APB                       Access during core reset              apb_pslverr, no effect
 ========================  ====================================  ================================
 
