@@ -621,7 +621,7 @@ Priority  Message
 
 Counted headers are the wire flits outside a countdown, so rule 2 puts every class into any 16 consecutive counted headers. When the first flit after training is stamped, the classes count as stamped in the order 0 to CLASSES-1 just before it, so rule 3 starts with class 0.
 
-Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated RETRY_TIMEOUT cycles after each time it is stamped until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received, and requests of one type that arrive before the answer is stamped share one answer. IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
+Because rule 7 always applies, NOP is not sent after training, and a receiver ignores it. A CONTROL request other than an answer is repeated RETRY_TIMEOUT cycles after each time it is stamped until it is answered or no longer needed. An answer (INIT_DONE with argument 1, WIDTH_GRANT, IDLE_NAK) is sent once for each request received, and requests of one type that arrive before the answer is stamped share one answer (a WIDTH_REQ for another width is ignored then, section 8.3). IDLE_ACK is repeated by rule 5 in every header it can take until the requester's lanes go quiet (section 9).
 
 Rule 5 stamps one CONTROL message at a time. Requests that arise in the same cycle go in the order RETRAIN, INIT_DONE answer, INIT_DONE, WIDTH_REQ, WIDTH_GRANT, IDLE_REQ, IDLE_ACK and IDLE_NAK. A request that has been handed to the header stamp is sent even if it is no longer needed by then, so a far end can receive one repeat after it has answered. It answers that repeat as usual, and the requester ignores the second answer.
 
@@ -651,9 +651,11 @@ The transmitter enables the returning lanes and sends training sequences on them
 
 The transmitter sends the first WIDTH_REQ once every returning lane has sent one complete training sequence since its enable, so the flit that carries the request starts on the wire after the last word of that sequence. The receiver ignores a WIDTH_REQ whose width lies outside x2 to LANES. It grants a WIDTH_REQ for its current width without a change, and it grants a repeated WIDTH_REQ for the width it has already granted again without leaving that change.
 
+A WIDTH_GRANT can wait to be stamped, for example behind the receiver's own countdown. A WIDTH_REQ for another width that arrives from the time the receiver decides to grant until that grant is stamped is ignored, and the transmitter's next repeat is taken as a new request. Every grant therefore names the width that the receiver is ready for when it is stamped, and a widening is never granted before its returning lanes are aligned.
+
 If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
 
-A receiver that has granted a change drops it when no countdown header has placed the switch flit within TRAIN_TIMEOUT cycles of the later of the last WIDTH_REQ it received and the last WIDTH_GRANT it sent. It then disables any returning lanes and keeps its width, and the change is no longer in progress at the receiver (section 9.1). Each grant answers a request that the transmitter sent after its first, so a receiver whose every grant was lost drops the change only after the transmitter has abandoned it. A WIDTH_REQ that arrives after that is treated as a new request. TRAIN_TIMEOUT must therefore exceed the time from a WIDTH_GRANT to its first countdown header at the receiver, which is the round trip of the link plus up to 8 wire flits.
+A receiver that has granted a change drops it when no countdown header has placed the switch flit within TRAIN_TIMEOUT cycles of the later of the last WIDTH_REQ it received and the last WIDTH_GRANT it sent, and never while a grant waits to be stamped. It then disables any returning lanes and keeps its width, and the change is no longer in progress at the receiver (section 9.1). Each grant answers a request that the transmitter sent after its first, so a receiver whose every grant was lost drops the change only after the transmitter has abandoned it. A WIDTH_REQ that arrives after that is treated as a new request. TRAIN_TIMEOUT must therefore exceed the time from a WIDTH_GRANT to its first countdown header at the receiver, which is the round trip of the link plus up to 8 wire flits.
 
 8.4 Countdown and switch
 ------------------------
@@ -664,7 +666,9 @@ Both ends record the SEQ field of the switch flit, data or null, as the agreed s
 
 A receiver that misses every countdown header keeps the old width, so every later flit fails its CRC check. The CRC failure threshold then starts a retrain, and the training words settle both ends on the transmitter's new width.
 
-Once the transmitter has stamped countdown 31, the far receiver may have placed the switch flit, so the switch flit must go onto the wire at the new width. A retrain trigger (section 10.1) of any kind that arises from that stamp until the switch flit is on the wire is therefore held. The countdown runs to its end, the switch flit is sent at the new width, and the retrain then starts as in section 10.2, with the new width in the training words. An end that starts the retrain on its own triggers stamps RETRAIN into the switch flit or a later wire flit. A retrain trigger that arises after the grant and before countdown 31 is stamped abandons the change, and the transmitter trains at the old width. A link-down abandons the change at once, whatever the countdown. A held retrain delays training by at most 38 wire flits (7 of alignment and 31 of countdown), which is far below TRAIN_TIMEOUT.
+Once the transmitter has stamped countdown 31, the far receiver may have placed the switch flit, so the switch flit must go onto the wire at the new width. The header of countdown 31 is chosen when the wire flit before it starts, which is the 32nd wire flit before the switch flit. A retrain trigger (section 10.1) of any kind that arises after the cycle in which that wire flit starts, up to and including the cycle in which the switch flit starts, is therefore held. The countdown runs to its end, the switch flit is sent at the new width, and the retrain then starts as in section 10.2, with the new width in the training words. An end that starts the retrain on its own triggers stamps RETRAIN into the switch flit or a later wire flit. A retrain trigger that arises after the grant and no later than the cycle in which the wire flit before countdown 31 starts abandons the change, and the transmitter trains at the old width. A link-down abandons the change at once, whatever the countdown. A held retrain delays training by at most 32 wire flits, which is far below TRAIN_TIMEOUT.
+
+A receiver leaves its part of a change as soon as it starts a retrain, even after a countdown header has placed the switch flit. It then records no switch sequence number and raises no WIDTH_CHANGE for that switch, flits that reach it at the new width before the far training fail their CRC check, and the WIDTH field of the far training words sets its receive width. Both ends therefore agree on both widths after the retrain.
 
 9 Low-power idle
 ================
