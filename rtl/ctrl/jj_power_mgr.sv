@@ -248,6 +248,10 @@ module jj_power_mgr
   logic [LANES-1:0] watched_lanes;
   logic [LANES-1:0] lane_up_q;
   logic ts_in_flits;
+  logic own_trigger;
+  logic peer_trigger;
+  logic own_held;
+  logic peer_held;
   logic own_retrain;
   logic peer_retrain;
   logic peer_joined;
@@ -267,8 +271,10 @@ module jj_power_mgr
   assign lane_lost         = running && peer_flits && (watched_lanes & ~lane_up_q) != '0;
   assign ts_in_flits       = peer_flits && (peer_mask & rx_ts_lanes) != '0;
 
-  assign own_retrain       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
-  assign peer_retrain      = linked && (retrain_rx || ts_in_flits);
+  assign own_trigger       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
+  assign peer_trigger      = linked && (retrain_rx || ts_in_flits);
+  assign own_retrain       = !ctl.countdown && (own_trigger || own_held);
+  assign peer_retrain      = !ctl.countdown && (peer_trigger || peer_held);
   assign peer_joined       = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);
   assign train_done        = final_sequence && sequence_end;
 
@@ -279,6 +285,21 @@ module jj_power_mgr
       lane_up_q <= '0;
     end else begin
       lane_up_q <= phy_rx_lane_up;
+    end
+  end
+
+  // Retrain held in a countdown
+  // The far receiver may place the switch flit from countdown 31 on, so the
+  // switch flit must still go out at the new width. A trigger that arises
+  // once the countdown runs is kept until the switch flit is taken, and a
+  // link-down still acts at once.
+  always_ff @(posedge clk) begin
+    if (rst || !ctl.countdown || state_next != STATE_ACTIVE) begin
+      own_held  <= 1'b0;
+      peer_held <= 1'b0;
+    end else begin
+      own_held  <= own_held || own_trigger;
+      peer_held <= peer_held || peer_trigger;
     end
   end
 

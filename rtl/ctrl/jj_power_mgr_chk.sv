@@ -26,10 +26,13 @@ module jj_power_mgr_chk
     input logic                      flit_sent,
     input logic                      hold_new,
     input logic                      width_busy,
-    input logic                      datapath_sleep
+    input logic                      datapath_sleep,
+    input logic                      countdown,
+    input logic                      retrain_held
 );
 
   localparam logic [2:0] STATE_SLEEP = 3'd5;
+  localparam logic [2:0] STATE_RETRAIN = 3'd7;
 
   default clocking @(posedge clk);
   endclocking
@@ -83,6 +86,20 @@ module jj_power_mgr_chk
   // Outside training only the returning lanes of a widening train
   returning_beside_flits :
   assert property (disable iff (!reset_seen || rst || !armed_q) tx_train != '0 && !training |-> state == 3'd3);
+
+  // No retrain starts while a countdown runs, and a held one starts or
+  // gives way to a link-down once the switch flit is taken
+  no_retrain_in_countdown :
+  assert property (disable iff (!reset_seen || rst || !armed_q) state == STATE_RETRAIN && $past(
+      state != STATE_RETRAIN
+  ) |-> !$past(
+      countdown
+  ));
+
+  held_retrain_starts :
+  assert property (disable iff (!reset_seen || rst || !armed_q) $past(
+      retrain_held && !countdown
+  ) |-> state == STATE_RETRAIN || link_down);
 
   // ==========================================================================
   // Idle
@@ -142,5 +159,7 @@ bind jj_power_mgr jj_power_mgr_chk #(
     .flit_sent     (flit_sent),
     .hold_new      (hold_new),
     .width_busy    (width_busy),
-    .datapath_sleep(datapath_sleep)
+    .datapath_sleep(datapath_sleep),
+    .countdown     (ctl.countdown),
+    .retrain_held  (own_held || peer_held)
 );

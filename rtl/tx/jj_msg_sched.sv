@@ -153,6 +153,10 @@ module jj_msg_sched
 
   assign stamp.switch_flit = switch_flit_q;
 
+  // Countdown 31 is loaded for the next take from the cycle after the count
+  // starts, so a retrain from then on must wait for the switch flit
+  assign ctl.countdown = counting || switch_flit_q;
+
   // ==========================================================================
   // Credit burst after training
   // ==========================================================================

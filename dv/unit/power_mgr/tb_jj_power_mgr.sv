@@ -69,6 +69,7 @@ module tb_jj_power_mgr
     output logic [ 3:0] req_type,
     output logic [ 4:0] req_arg,
     input  logic        req_ready,
+    input  logic        countdown,
     input  logic        peer_heard,
     input  logic        crc_fail,
     input  logic        rx_framing,
@@ -139,6 +140,7 @@ module tb_jj_power_mgr
   assign req_type                 = ctl.req_type;
   assign req_arg                  = ctl.req_arg;
   assign ctl.req_ready            = req_ready;
+  assign ctl.countdown            = countdown;
 
   depth_code_e peer_depth_code;
   assign peer_depth = peer_depth_code;

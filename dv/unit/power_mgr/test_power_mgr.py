@@ -37,6 +37,7 @@ TRAIN_SEQUENCES = 64
 WAKE_SEQUENCES = 8
 SEQUENCE_WORDS = 8
 ALIGN_CYCLES = 150
+SWITCH_FLITS = 32
 DATAPATH_DRAIN = 8
 CLASSES = 4
 
@@ -211,6 +212,7 @@ class PowerBench:
         dut.peer_valid.value = 0
         dut.peer_hdr.value = 0
         dut.req_ready.value = 0
+        dut.countdown.value = 0
         dut.peer_heard.value = 0
         dut.phy_wake_det.value = 0
         dut.flit_sent.value = 0
@@ -291,7 +293,9 @@ class PowerBench:
             self.wire_data -= int(wire)
         dut.wire_flit.value = int(wire)
         dut.flit_sent.value = int(data)
+        # The scheduler's countdown covers the last SWITCH_FLITS wire flits
         switch = 0
+        countdown = 0
         if int(dut.tx_switch_arm.value):
             if self.switch_delay is None:
                 self.switch_delay = 40
@@ -301,9 +305,12 @@ class PowerBench:
                 switch = 1
                 self.switch_delay = None
                 self.switch_seq = self.rng.randrange(1024)
+            else:
+                countdown = int(self.switch_delay <= SWITCH_FLITS)
         else:
             self.switch_delay = None
         dut.tx_switch.value = switch
+        dut.countdown.value = countdown
         dut.tx_switch_seq.value = self.switch_seq
 
         # Flits of the far end, each with a trusted header outside link-down
@@ -814,6 +821,47 @@ async def width_abandoned(dut):
     assert int(dut.tx_train.value) == lane_mask(1) and int(dut.tx_width.value) == 1
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
     assert bench.counts["width_change"] == 0
+
+
+@cocotb.test()
+async def width_retrain_held(dut):
+    """A retrain trigger in a running countdown waits for the switch flit.
+    An own trigger then sends RETRAIN and trains at the new width, and a far
+    RETRAIN is joined after the switch without one."""
+    bench = PowerBench(dut, 23)
+    top = bench.lanes.bit_length() - 1
+    await bench.start(Peer(bench.rng, top), top)
+    await bring_up(bench, top, top, 2)
+
+    # Own trigger in a narrowing
+    dut.sw_width.value = 1
+    await grant_when_requested(bench, 1)
+    await bench.run_until(lambda: int(dut.countdown.value) == 1, 400, "countdown")
+    bench.stamped.clear()
+    await pulse(bench, retrain_req=1)
+    assert bench.state() == ACTIVE and int(dut.tx_switch_arm.value) == 1, "retrain in the countdown"
+    await bench.run_until(lambda: int(dut.tx_width.value) == 1, 800, "narrow switch")
+    assert bench.state() == RETRAIN and bench.events["retrain"] == 1
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 200, "retrain training")
+    assert bench.stamped == [(CTL_RETRAIN, 0)], f"stamped {bench.stamped}"
+    assert int(dut.tx_train.value) == lane_mask(1) and int(dut.phy_tx_lane_en.value) == lane_mask(1)
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert bench.counts["width_change"] == 1
+
+    # Far RETRAIN in a widening
+    dut.sw_width.value = top
+    await grant_when_requested(bench, top)
+    await bench.run_until(lambda: int(dut.countdown.value) == 1, 400, "countdown")
+    bench.stamped.clear()
+    bench.send(control_msg(CTL_RETRAIN, 0))
+    await bench.run(8)
+    assert bench.state() == ACTIVE and int(dut.tx_switch_arm.value) == 1, "retrain in the countdown"
+    await bench.run_until(lambda: int(dut.tx_width.value) == top, 800, "widen switch")
+    assert bench.state() == RETRAIN and bench.events["retrain"] == 2
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 200, "retrain training")
+    assert int(dut.tx_train.value) == lane_mask(top) and not bench.stamped, f"stamped {bench.stamped}"
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+    assert bench.counts["width_change"] == 2 and bench.events["link_down"] == 0
 
 
 @cocotb.test()
