@@ -297,22 +297,32 @@ module jj_width_ctl
   // the arm, because the countdown may already run. An arm that no countdown
   // header has placed within TRAIN_TIMEOUT cycles of the last request or
   // grant is dropped, because its transmitter has abandoned the change by
-  // then.
+  // then, and never while a grant of its own still waits. A request for
+  // another width that arrives while a grant waits is ignored, and the
+  // transmitter's repeat is taken after the grant. The grant then always
+  // names the width this end is ready for, and a widening is never granted
+  // before its returning lanes align.
 
   rx_state_e                  rx_state;
   width_e                     rx_new;
   logic      [TIMER_BITS-1:0] rx_timer;
   logic                       align_done;
   logic                       rx_late;
+  logic                       arm_held;
   logic                       arm_late;
   logic                       rx_drop;
+  logic                       request_other;
+  logic                       request_taken;
   logic                       request_new;
 
-  assign align_done  = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
-  assign rx_late     = train_timeout != '0 && rx_timer >= train_timeout;
-  assign arm_late    = rx_state == RX_ARM && rx_late && !rx_switch_placed && !request_rx;
-  assign rx_drop     = !rx_keep || arm_late;
-  assign request_new = request_rx && !(rx_state == RX_ARM && peer_arg == CTL_ARG_BITS'(rx_new));
+  assign align_done    = (LANES'(width_mask(rx_new, LANES)) & ~rx_aligned) == '0;
+  assign rx_late       = train_timeout != '0 && rx_timer >= train_timeout;
+  assign arm_held      = rx_switch_placed || request_rx || grant_want;
+  assign arm_late      = rx_state == RX_ARM && rx_late && !arm_held;
+  assign rx_drop       = !rx_keep || arm_late;
+  assign request_other = peer_arg != CTL_ARG_BITS'(rx_new);
+  assign request_taken = request_rx && !(grant_want && request_other);
+  assign request_new   = request_taken && (rx_state != RX_ARM || request_other);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -350,7 +360,7 @@ module jj_width_ctl
           rx_returning <= '0;
           grant_want   <= 1'b1;
         end
-      end else if (request_rx) begin
+      end else if (request_taken) begin
         grant_want <= 1'b1;
       end else if (rx_state == RX_ALIGN) begin
         if (align_done) begin

@@ -7,23 +7,26 @@ module jj_width_ctl_chk
 #(
     parameter int unsigned LANES = 16
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic               tx_keep,
-    input logic               rx_keep,
-    input width_e             tx_width,
-    input width_e             tx_width_next,
-    input logic               tx_switch_arm,
-    input logic               tx_switch,
-    input logic   [LANES-1:0] tx_returning,
-    input logic   [LANES-1:0] tx_trained,
-    input width_e             rx_width,
-    input width_e             rx_width_next,
-    input logic               rx_switch_arm,
-    input logic               rx_switch,
-    input logic               tx_busy,
-    input logic               request_want,
-    input logic               grant_want
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      tx_keep,
+    input logic                      rx_keep,
+    input width_e                    tx_width,
+    input width_e                    tx_width_next,
+    input logic                      tx_switch_arm,
+    input logic                      tx_switch,
+    input logic   [       LANES-1:0] tx_returning,
+    input logic   [       LANES-1:0] tx_trained,
+    input width_e                    rx_width,
+    input width_e                    rx_width_next,
+    input logic                      rx_switch_arm,
+    input logic                      rx_switch,
+    input logic                      tx_busy,
+    input logic                      request_want,
+    input logic                      grant_want,
+    input logic   [CTL_ARG_BITS-1:0] grant_arg,
+    input logic                      grant_done,
+    input logic                      rx_aligning
 );
 
   default clocking @(posedge clk);
@@ -95,6 +98,18 @@ module jj_width_ctl_chk
   assert property (disable iff (!reset_seen || rst || !armed_q) !rx_switch_arm && rx_keep |-> rx_width_next ==
       rx_width);
 
+  // A widening is granted only once its returning lanes align, and a
+  // waiting grant keeps its width until it is stamped
+  no_grant_while_aligning :
+  assert property (disable iff (!reset_seen || rst || !armed_q) rx_aligning |-> !grant_want);
+
+  grant_width_held :
+  assert property (disable iff (!reset_seen || rst || !armed_q) $past(
+      grant_want && !grant_done
+  ) && grant_want |-> $stable(
+      grant_arg
+  ));
+
   rx_switch_when_armed :
   assert property (disable iff (!reset_seen || rst || !armed_q) rx_switch |-> rx_switch_arm || $past(
       rx_switch_arm
@@ -121,5 +136,8 @@ bind jj_width_ctl jj_width_ctl_chk #(
     .rx_switch    (rx_switch),
     .tx_busy      (tx_busy),
     .request_want (request_want),
-    .grant_want   (grant_want)
+    .grant_want   (grant_want),
+    .grant_arg    (grant_arg),
+    .grant_done   (grant_done),
+    .rx_aligning  (rx_state == RX_ALIGN)
 );
