@@ -897,8 +897,8 @@ class LaneWords:
 COUNTDOWN_START = 31
 SWITCH_WCOUNT_ALIGN = 8
 
-# Headers that may pass between a countdown cut by a retrain and the RETRAIN
-# message: overdue CREDITs of every class and pending RETRYs go first
+# Wire flits that may pass between a countdown cut by a link-down and the
+# training words with LIVE = 0 that follow it
 STOP_SLACK = 8
 
 
@@ -913,7 +913,9 @@ class WidthMonitor:
     complete training sequence. The sender records the SEQ of the switch
     flit. A receiver that trusted a countdown header records that of the
     first trusted flit from the switch flit on, and one that trusted none
-    keeps the old width and its old RX_SWITCH.
+    keeps the old width and its old RX_SWITCH. Once countdown 31 is on the
+    wire only a link-down stops the countdown, and a retrain trains after
+    the switch flit (section 8.4).
     """
 
     def __init__(self, name, tap):
@@ -946,6 +948,8 @@ class WidthMonitor:
         return self.tap.width
 
     def epoch(self, live):
+        if live and (self.count is not None or self.stopped is not None):
+            self.error(f"retrain training before the switch flit of a countdown (countdown {self.count} due)")
         if self.count is not None:
             self.abandoned += 1
         self.count = None
@@ -969,23 +973,19 @@ class WidthMonitor:
         if kind == "WIDTH_REQ":
             self.requested = fields["arg"]
             self._check_widening(record, fields["arg"])
-        # A retrain stops the countdown, and its RETRAIN or training words
-        # must follow within STOP_SLACK flits (section 8.4)
+        # A countdown stopped by a link-down is followed by training words
+        # within STOP_SLACK flits, and one header already loaded may still
+        # carry WIDTH_SWITCH (section 8.4)
         if self.stopped is not None:
             text, left, switch = self.stopped
-            if kind == "RETRAIN":
-                self.stopped = None
-            elif kind == "WIDTH_SWITCH" and switch:
+            if kind == "WIDTH_SWITCH" and switch:
                 self.stopped = (text, left, False)
-            elif left <= 1 or kind == "WIDTH_SWITCH":
+            elif left <= 1 or kind in ("WIDTH_SWITCH", "RETRAIN"):
                 self.error(text)
                 self.stopped = None
             else:
                 self.stopped = (text, left - 1, switch)
             return
-        if self.count is not None and kind == "RETRAIN":
-            self.count = None
-            self.abandoned += 1
         if self.count is not None:
             self.count -= 1
             if kind == "RETRY":
@@ -993,9 +993,14 @@ class WidthMonitor:
                 self.retry_in_countdown += 1
                 if self.retries > 1:
                     self.error(f"wire flit {record.index}: second RETRY in one countdown")
+            elif kind == "RETRAIN":
+                self.error(f"wire flit {record.index}: RETRAIN where countdown {self.count} is due")
+                self.count = None
+                self.abandoned += 1
+                return
             elif kind != "WIDTH_SWITCH" or fields["arg"] != self.count:
                 self.stopped = (f"wire flit {record.index}: {kind} {fields} where countdown {self.count} is due, "
-                                f"and no retrain follows", STOP_SLACK, True)
+                                f"and no link-down follows", STOP_SLACK, True)
                 self.count = None
                 self.abandoned += 1
                 return

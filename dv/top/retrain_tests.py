@@ -10,7 +10,7 @@ from cocotb.triggers import Combine
 from idle_tests import idle_setup, sleep_both, wake_both
 from jj_channel import UNCORRECTABLE, random_skews
 from jj_link_model import COUNTDOWN_START, decode_msg
-from link_env import INT_ERRORS, STATE_ACTIVE, STATE_NAMES
+from link_env import INT_ERRORS, RECEIVE_COUNTERS, STATE_ACTIVE, STATE_NAMES
 from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE,
                         STATE_RETRAIN, PowerEnv, power_link_up)
 
@@ -35,6 +35,9 @@ HEALTH_SLACK = 8 + 16 + 12 + 16
 
 # TX latency of section 2.8 and one more cycle for the state change
 WAKE_MARGIN = 12 + 1
+
+# RETRAIN_REQ crossing from APB to the core and reaching the state machine
+REQUEST_SLACK = 8
 
 
 def option(name, default):
@@ -538,8 +541,8 @@ async def retrain_goback(dut):
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def retrain_countdown(dut):
-    """RETRAIN_REQ at end a during its countdown from x4 to x2: the change is
-    abandoned, training runs at x4, and the change is made after it."""
+    """RETRAIN_REQ at end a once its countdown from x4 to x2 is on the wire:
+    the switch flit still goes out at x2, and training follows it at x2."""
     env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
     skew_lanes(env)
     monitor = await retrain_link_up(env)
@@ -566,13 +569,87 @@ async def retrain_countdown(dut):
         dut._log.info("headers of end a from the countdown on: %s", marks["headers"])
     runs = monitor.since("a", since)
     dut._log.info("countdown from %d, training runs %s", marks["count"], runs)
-    assert marks["count"] is not None and runs[0]["start"] > marks["count"], "no retrain inside the countdown"
-    assert env.widths["a"].abandoned >= 1, "the countdown ran to its switch flit"
-    assert runs[0]["width"] == 4, f"end a trained at x{runs[0]['width']}, x4 was in force"
-    assert len(env.widths["a"].switches) == switches, "switch flit before the retrain"
+    assert marks["count"] is not None and runs[0]["start"] > marks["count"], "no retrain after the countdown"
+    assert env.widths["a"].abandoned == 0, "the countdown was cut short"
+    assert len(env.widths["a"].switches) == switches + 1, "no switch flit before the retrain"
+    assert runs[0]["width"] == 2, f"end a trained at x{runs[0]['width']}, x2 was in force after the switch"
     await env.wait_width("a", 2, limit=8000)
     await env.check_width("a")
     await finish_retrain(env, monitor, since, 1, INT_RETRAIN | INT_ERRORS | INT_WIDTH_CHANGE)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retrain_in_countdown(dut):
+    """RETRAIN_REQ in a widening from x2 to LANES, written when the wire
+    flit with countdown JJ_AT of end a is seen, at end a or at end b
+    (JJ_WHERE). Section 8.4: the switch flit goes out at the new width, the
+    training after it carries the new width, and both ends agree on both
+    widths after one retrain."""
+    where = option("JJ_WHERE", "a")
+    at = option("JJ_AT", 8)
+    env = PowerEnv(dut, beat_mode="full", lengths=[4, 8, 16], release_delay=(0, 8))
+    narrow, wide = 2, env.lanes
+    monitor = await retrain_link_up(env)
+    await env.set_ctrl("a", width=narrow)
+    await env.wait_width("a", narrow, limit=8000)
+    await env.check_width("a")
+    monitor.base = {name: await env.ends[name].counters() for name in "ab"}
+    env.offer("a", 300)
+    env.offer("b", 200)
+    await env.cycles(100)
+    widths = env.widths["a"]
+    switches = len(widths.switches)
+    marks = {"seen": None, "written": None, "tasks": []}
+
+    async def write_request():
+        await request(env, where)
+        marks["written"] = env.cycle
+
+    def counting(record, kind, fields):
+        if kind == "WIDTH_SWITCH" and fields["arg"] == at and marks["seen"] is None:
+            marks["seen"] = env.cycle
+            marks["tasks"].append(cocotb.start_soon(write_request()))
+    env.hooks["a"].append(counting)
+    since = env.cycle
+    await env.set_ctrl("a", width=wide)
+    await wait_training(env, monitor, since)
+    switch = env.directions["a"].tap.switches[-1]
+    dut._log.info("countdown %d seen at %s, RETRAIN_REQ at end %s written at %s, switch flit at %s, "
+                  "RETRAIN from a %s and b %s, training runs a %s, b %s", at, marks["seen"], where,
+                  marks["written"], switch["cycle"], monitor.retrain_msgs["a"], monitor.retrain_msgs["b"],
+                  monitor.since("a", since), monitor.since("b", since))
+
+    # The request must land inside the countdown for the case to be reached
+    assert marks["written"] is not None and marks["written"] + REQUEST_SLACK < switch["cycle"], \
+        f"RETRAIN_REQ written at {marks['written']}, too close to the switch flit at {switch['cycle']}"
+    assert len(widths.switches) == switches + 1 and widths.abandoned == 0, \
+        f"switch flits {widths.switches[switches:]}, {widths.abandoned} countdowns abandoned"
+    assert switch["width"] == wide, f"switch flit at x{switch['width']}"
+    runs = {name: monitor.since(name, since) for name in "ab"}
+    assert runs["a"][0]["start"] > switch["cycle"], "end a trained before its switch flit"
+    assert runs["a"][0]["width"] == wide, f"end a trained at x{runs['a'][0]['width']}, x{wide} after the switch"
+    own = [cycle for cycle in monitor.retrain_msgs[where] if cycle >= since]
+    other = [cycle for cycle in monitor.retrain_msgs[env.far(where)] if cycle >= since]
+    assert len(own) == 1 and not other, f"RETRAIN from end {where} at {own}, from the other end at {other}"
+    if where == "a":
+        assert own[0] >= switch["cycle"], f"RETRAIN at {own[0]} ahead of the switch flit at {switch['cycle']}"
+
+    # End b left the change when it began to train, so it records no switch
+    # and frames the flits after the switch flit at x2 until the far training
+    skip = set()
+    if where == "b":
+        widths.rx_switch = None
+        skip = {("b", counter) for counter in RECEIVE_COUNTERS}
+    for name in "ab":
+        await env.check_width(name)
+    await env.drain(limit=100000, quiet=6000)
+    await env.settle()
+    await check_retrains(env, monitor, since, 1)
+    await env.check_counters(skip=skip)
+    await env.check_credits_quiescent()
+    await check_sequences(env)
+    await env.check_interrupts(INT_RETRAIN | INT_ERRORS | INT_WIDTH_CHANGE)
+    env.finish()
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")

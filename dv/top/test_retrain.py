@@ -7,9 +7,10 @@ import pytest
 import link_build
 
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+BUILD_4 = dict(lanes=4, depth_a=256, depth_b=256, classes=4)
 
-def run(testcase, **env):
-    link_build.run(testcase, **DEFAULT, module="retrain_tests",
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), module="retrain_tests",
                    extra_env={key: str(value) for key, value in env.items()})
 
 
@@ -63,6 +64,14 @@ def test_retrain_goback():
 
 def test_retrain_countdown():
     run("retrain_countdown")
+
+
+# A retrain in a widening from x2 at LANES 4, requested at the transmitting
+# end just after countdown 31 and late in the countdown, and at the receiving
+# end once it has placed the switch flit
+@pytest.mark.parametrize("where, at", [("a", 31), ("a", 8), ("b", 16)], ids=["a-31", "a-8", "b-16"])
+def test_retrain_in_countdown(where, at):
+    run("retrain_in_countdown", BUILD_4, JJ_WHERE=where, JJ_AT=at)
 
 
 def test_retrain_window_full():

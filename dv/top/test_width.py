@@ -60,6 +60,11 @@ def test_width_grants_lost(change):
     run("width_grants_lost", JJ_CHANGE=change)
 
 
+# A wider WIDTH_REQ while a narrowing grant waits behind the far end's own countdown
+def test_width_grant_waits():
+    run("width_grant_waits")
+
+
 def test_width_lane_down_countdown():
     run("width_lane_down_countdown")
 

@@ -7,6 +7,7 @@ import os
 import cocotb
 
 from idle_tests import idle_setup, sleep_both, wake_both
+from jj_channel import WIDTH_OF_CODE
 from jj_link_model import COUNTDOWN_START
 from link_env import INT_ERRORS, RECEIVE_COUNTERS
 from link_power import (ALLOWED_IDLE, ALLOWED_WIDTH, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
@@ -354,6 +355,102 @@ async def width_grants_lost(dut):
         counters = await env.ends[name].counters()
         assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
     await finish_width(env, ALLOWED_WIDTH | ALLOWED_IDLE | INT_WIDTH_FAIL | INT_ERRORS)
+
+
+# Register values of the grant test: a grant limit short enough for end a
+# to give up a narrowing while end b counts down at x2, and the reset value
+GRANT_LIMIT = 40
+TRAIN_TIMEOUT_RESET = 0x10000
+
+# Cycles from a header on the wire to the far power manager: channel delay
+# and RX latency of section 2.8
+ARRIVAL = 8 + 16
+
+# Countdown of end b seen on the wire once end a has trusted countdown 31,
+# four flits of 8 word slots later at x2
+PLACED_COUNT = 27
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def width_grant_waits(dut):
+    """A WIDTH_REQ for a wider width reaches end b while its WIDTH_GRANT of
+    an earlier narrowing still waits behind b's own countdown at x2.
+
+    End a asks for x4 from x8, gives it up after a short TRAIN_TIMEOUT and
+    goes on to x16, whose returning lanes lock only after a long PHY lock
+    time. Section 8.3: every grant of end b names a width that b is ready
+    for, so a narrowing grant never goes out with the receive lanes of
+    another widening enabled, and a widening grant only once its returning
+    lanes are up.
+    """
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    await power_link_up(env)
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await change(env, "a", 8)
+    await change(env, "b", 2)
+    await env.clear_interrupts()
+    env.directions["a"].lock_cycles = 300
+    marks = {"countdown": None, "tasks": [], "requests": [], "grants": [], "lanes": {}}
+
+    # The short limit is written once end a has placed b's switch, so that
+    # its own receive arm stays. x16 is the target while x4 is still asked
+    # for, and the limit goes back once x4 has been given up.
+    async def requests():
+        end = env.ends["a"]
+        await end.write("TRAIN_TIMEOUT", GRANT_LIMIT)
+        await env.set_ctrl("a", width=4)
+        await env.set_ctrl("a", width=16)
+        while not marks["requests"]:
+            await env.cycles(1)
+        await env.cycles(GRANT_LIMIT + 8)
+        await end.write("TRAIN_TIMEOUT", TRAIN_TIMEOUT_RESET)
+
+    def countdown(record, kind, fields):
+        if kind == "WIDTH_SWITCH" and fields["arg"] == PLACED_COUNT and marks["countdown"] is None:
+            marks["countdown"] = env.cycle
+            marks["tasks"].append(cocotb.start_soon(requests()))
+
+    def request(record, kind, fields):
+        if kind == "WIDTH_REQ" and not (record.corrupted and record.outcome.crc_fail):
+            marks["requests"].append((record.last_cycle, WIDTH_OF_CODE.get(fields["arg"], 0)))
+
+    def grant(record, kind, fields):
+        if kind == "WIDTH_GRANT":
+            marks["grants"].append((record.first_cycle, WIDTH_OF_CODE.get(fields["arg"], 0)))
+
+    # Receive lanes of end b, enabled and up, in every cycle
+    def lanes(cycle):
+        end = env.ends["b"]
+        marks["lanes"][cycle] = (int(end.sig["phy_rx_lane_en"].value), int(end.sig["phy_rx_lane_up"].value))
+
+    env.hooks["b"] += [countdown, grant]
+    env.hooks["a"].append(request)
+    env.sample(lanes)
+    await env.set_ctrl("b", width=4)
+    await env.wait_width("b", 4, limit=8000)
+    await env.wait_width("a", 16, limit=12000)
+    dut._log.info("countdown of b from %s, trusted WIDTH_REQ of a %s, WIDTH_GRANT of b %s", marks["countdown"],
+                  marks["requests"], marks["grants"])
+
+    # The case is reached when x16 arrives at b before the x4 grant leaves
+    wide = [cycle for cycle, width in marks["requests"] if width == 16]
+    narrow = [cycle for cycle, width in marks["grants"] if width == 4]
+    assert wide and narrow and wide[0] + ARRIVAL < narrow[0], \
+        f"WIDTH_REQ x16 at {wide[:1]} and WIDTH_GRANT x4 at {narrow[:1]}, the waiting grant is not reached"
+    for cycle, width in marks["grants"]:
+        enabled, up = marks["lanes"][cycle]
+        if width < 16 and enabled != lane_mask(8):
+            env.errors.append(f"end b: WIDTH_GRANT x{width} at cycle {cycle} with phy_rx_lane_en {enabled:#x}, "
+                              f"enabled for another change")
+        if width == 16 and up != lane_mask(16):
+            env.errors.append(f"end b: WIDTH_GRANT x16 at cycle {cycle} with phy_rx_lane_up {up:#x}")
+    for name in "ab":
+        await env.check_width(name)
+        counters = await env.ends[name].counters()
+        assert counters["RETRAINS"] == 0 and counters["LINK_DOWNS"] == 0, f"end {name}: {counters}"
+    await env.require_interrupts("a", INT_WIDTH_FAIL)
+    await finish_width(env, ALLOWED_WIDTH | INT_WIDTH_FAIL)
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="us")
