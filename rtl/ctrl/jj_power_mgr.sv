@@ -418,6 +418,7 @@ module jj_power_mgr
   logic width_start_ok;
   logic width_tx_keep;
   logic width_rx_keep;
+  logic rx_follows;
   logic train_fresh;
   logic width_tx_busy;
   logic width_tx_starting;
@@ -427,8 +428,15 @@ module jj_power_mgr
 
   assign width_start_ok = state == STATE_ACTIVE && !training && !hold_new;
   assign width_tx_keep = state == STATE_ACTIVE && state_next == STATE_ACTIVE;
-  assign width_rx_keep = running && (state_next == STATE_INIT || state_next == STATE_ACTIVE);
+  assign width_rx_keep = (running && (state_next == STATE_INIT || state_next == STATE_ACTIVE)) ||
+      rx_follows;
   assign train_fresh = state_next == STATE_TRAIN && start_training;
+
+  // Receive change through a retrain
+  // The far transmitter holds a retrain until its switch flit, so a receiver
+  // that starts a retrain keeps its arm until far training reaches lane 0.
+  // Returning lanes carry training words beside the flits before that.
+  assign rx_follows = state_next == STATE_RETRAIN && !(training && peer_framed);
 
   jj_width_ctl #(
       .LANES(LANES)

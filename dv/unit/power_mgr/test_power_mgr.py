@@ -910,11 +910,14 @@ async def width_receive_changes(dut):
     await bench.run(3)
     assert int(dut.rx_width.value) == top and int(dut.phy_rx_lane_en.value) == lane_mask(top)
 
-    # A retrain drops an armed receive change
+    # A retrain keeps an armed receive change until the far training words
+    # arrive, because a far countdown may still run to its switch flit
     bench.send(control_msg(CTL_WIDTH_REQ, 1))
     await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 1, 200, "arm before retrain")
     await pulse(bench, retrain_req=1)
-    assert int(dut.rx_switch_arm.value) == 0 and int(dut.rx_width_next.value) == top
+    assert int(dut.rx_switch_arm.value) == 1 and bench.state() == RETRAIN
+    await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 0, 2000, "arm dropped")
+    assert peer.sending_training() and int(dut.rx_width_next.value) == top
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
     assert int(dut.rx_width.value) == top
     bench.stamped.clear()
