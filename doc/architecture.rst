@@ -226,7 +226,7 @@ Lane transmit stripes the flit taken with stamp.switch_flit at tx_width_next and
 
 Before a widening is requested, its returning lanes train beside the flits. Lane transmit marks a lane in tx_trained from the cycle in which the RESEED word of a whole training sequence reaches phy_tx_data, and the mark clears with the lane's enable or training request. The power manager requests the first WIDTH_REQ from the message scheduler only once every returning lane is marked, so the flit that carries it is built after that word.
 
-A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits. The power manager keeps every retrain trigger that arises while ctl.countdown is high in a held flag and leaves the state machine in ACTIVE, so the arm falls early only on a link-down or on a retrain that arose before the countdown started. The held retrain takes effect in the cycle after the take of the switch flit, when tx_switch also completes the change.
+A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits. The power manager keeps every retrain trigger that arises while ctl.countdown is high in a held flag and leaves the state machine in ACTIVE, so the arm falls early only on a link-down or on a retrain that arose before the countdown started. The held retrain takes effect in the cycle after the take of the switch flit, when tx_switch also completes the change. The receive side of an end that starts a retrain keeps rx_switch_arm until a far training word of that retrain reaches lane 0, because the far end may still send a switch flit at the new width before it trains.
 
 The switch takes no flit slot, so under full load the TX stream stalls no longer than it does in steady state at the narrower width. At x2 a flit leaves every 8 word slots, and the lane FIFO and the builder credits pass that rate back to the packer. The packer accepts a 16-slot beat whenever its slot FIFO has room, and each flit frees 15 slots, so the longest run without an accepted beat is two flit times at x2, about 17 cycles at 15 strobes in 16. A narrowing first fills the 6 lane FIFO entries while the stream keeps running. A change back to x16 drains the FIFO at one flit per word slot through the unchanged fall-through path, so the TX latency returns to its x16 figure.
 

@@ -10,7 +10,7 @@ from cocotb.triggers import Combine
 from idle_tests import idle_setup, sleep_both, wake_both
 from jj_channel import UNCORRECTABLE, random_skews
 from jj_link_model import COUNTDOWN_START, decode_msg
-from link_env import INT_ERRORS, RECEIVE_COUNTERS, STATE_ACTIVE, STATE_NAMES
+from link_env import INT_ERRORS, STATE_ACTIVE, STATE_NAMES
 from link_power import (ALLOWED_IDLE, CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE,
                         STATE_RETRAIN, PowerEnv, power_link_up)
 
@@ -634,18 +634,14 @@ async def retrain_in_countdown(dut):
     if where == "a":
         assert own[0] >= switch["cycle"], f"RETRAIN at {own[0]} ahead of the switch flit at {switch['cycle']}"
 
-    # End b left the change when it began to train, so it records no switch
-    # and frames the flits after the switch flit at x2 until the far training
-    skip = set()
-    if where == "b":
-        widths.rx_switch = None
-        skip = {("b", counter) for counter in RECEIVE_COUNTERS}
+    # End b keeps its arm through its own retrain, so it takes the switch
+    # flit at x4 and its receive counters and RX_SWITCH follow the wire
     for name in "ab":
         await env.check_width(name)
     await env.drain(limit=100000, quiet=6000)
     await env.settle()
     await check_retrains(env, monitor, since, 1)
-    await env.check_counters(skip=skip)
+    await env.check_counters()
     await env.check_credits_quiescent()
     await check_sequences(env)
     await env.check_interrupts(INT_RETRAIN | INT_ERRORS | INT_WIDTH_CHANGE)

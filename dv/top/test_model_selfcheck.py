@@ -443,6 +443,24 @@ def test_width_monitor_request_before_training():
     assert any("first WIDTH_REQ for x16 before lane 8" in text for text in monitor.errors), monitor.errors
 
 
+@pytest.mark.parametrize("cut", ["retrain", "training"])
+def test_width_monitor_countdown_cut(cut):
+    """Once countdown 31 is on the wire, a RETRAIN in place of a count or
+    retrain training before the switch flit fails (section 8.4), and a
+    link-down does not."""
+    for live in (1, 0):
+        monitor = WidthMonitor("a->b", WireTap(16, random.Random(1)))
+        monitor.grant(3)
+        monitor.requested = 3
+        for index, count in enumerate(range(31, 25, -1)):
+            flit = seal(0x3FF << 11 | 4 << 5 | count, 0)
+            monitor.flit(WireFlit(index, flit, 16, index, index))
+        if cut == "retrain":
+            monitor.flit(WireFlit(6, seal(0x3FF << 11 | 8 << 5, 0), 16, 6, 6))
+        monitor.epoch(live)
+        assert bool(monitor.errors) == bool(live or cut == "retrain"), monitor.errors
+
+
 # ============================================================================
 # Idle handshake rules on recorded wire flits
 # ============================================================================
