@@ -20,12 +20,36 @@ module reorder_buf_prove
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned HALF_ROWS = DEPTH / 2;
+  localparam int unsigned BANK_WORDS = (HALF_ROWS < BANK_ROWS) ? HALF_ROWS : BANK_ROWS;
+  localparam int unsigned BANKS = 2 * (HALF_ROWS / BANK_WORDS);
+  localparam int unsigned ADDR_BITS = $clog2(BANK_WORDS);
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned FILL_BITS = 3;
   // Arrivals to one half keep its skid full and hold off the release read,
   // so the bound grows with the half window
   localparam int unsigned PROGRESS_CYCLES = DEPTH / 2 + 8;
   localparam int unsigned STALL_BITS = $clog2(PROGRESS_CYCLES + 1);
 
   typedef logic [INDEX_BITS-1:0] index_t;
+  typedef logic [ADDR_BITS-1:0] addr_t;
+  typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [FILL_BITS-1:0] fill_t;
+  typedef logic [INDEX_BITS:0] free_t;
+
+  // Row placement of the unit, sequence bit 0 picking the half
+  function automatic bank_t bank_of(input index_t index);
+    return bank_t'(((32'(index) >> 1) >> ADDR_BITS) * 2 + 32'(index[0]));
+  endfunction
+
+  function automatic addr_t addr_of(input index_t index);
+    return addr_t'(index >> 1);
+  endfunction
+
+  function automatic index_t index_of(input bank_t bank, input addr_t addr);
+    return index_t'((((32'(bank) >> 1) * BANK_WORDS + 32'(addr)) << 1) + (32'(bank) & 1));
+  endfunction
 
   logic started = 1'b0;
   seq_t watch;
@@ -121,14 +145,10 @@ module reorder_buf_prove
   // comes only with nothing held.
 
   logic announced;
-
-  always_ff @(posedge clk) begin
-    announced <= next_valid && !clear;
-  end
-
   seq_t announced_seq;
 
   always_ff @(posedge clk) begin
+    announced     <= next_valid && !clear;
     announced_seq <= next_seq;
   end
 
@@ -152,13 +172,226 @@ module reorder_buf_prove
     if (started && !clear) begin
       // Released in sequence order, once, and only after delivery
       if (pop) begin
-        assert (stream.payload[0] == (expected == watch));
-        assert (delivered);
+        release_payload_matches : assert (stream.payload[0] == (expected == watch));
+        release_delivered : assert (delivered);
       end
-      assert (status.ack == expected - 1'b1);
+      ack_follows_releases : assert (status.ack == expected - 1'b1);
 
       // Progress once the oldest flit is delivered
-      assert (stall < STALL_BITS'(PROGRESS_CYCLES));
+      release_progress : assert (stall < STALL_BITS'(PROGRESS_CYCLES));
+    end
+  end
+
+  // ==========================================================================
+  // Strengthening
+  // ==========================================================================
+  // Invariants of the unit that the induction step needs. Flits from R up
+  // to the read pointer are in the output queue or returning from a bank,
+  // and every other delivered flit is marked present, in its bank or in the
+  // skid of its half.
+
+  seq_t                                    release_seq;
+  seq_t                                    read_seq;
+  seq_t                                    queued;
+  logic   [      DEPTH-1:0]                present;
+  logic   [            1:0]                skid_valid;
+  index_t [            1:0]                skid_index;
+  logic   [            1:0]                skid_tag;
+  fill_t                                   queue_count;
+  logic   [            1:0]                return_count;
+  logic   [      BANKS-1:0]                bank_sleep;
+  logic   [      BANKS-1:0]                bank_ready;
+  logic   [      BANKS-1:0]                mark_held;
+  logic   [      BANKS-1:0][ADDR_BITS-1:0] mark_row;
+  logic   [      BANKS-1:0]                read_mark;
+  logic   [QUEUE_DEPTH-1:0]                queue_tag;
+  logic   [            1:0]                queue_head;
+
+  assign release_seq  = u_rob.release_seq;
+  assign read_seq     = u_rob.read_seq;
+  assign queued       = read_seq - release_seq;
+  assign present      = u_rob.present;
+  assign skid_valid   = u_rob.skid_valid;
+  assign queue_count  = u_rob.queue_count;
+  assign return_count = u_rob.return_count;
+  assign bank_sleep   = u_rob.bank_sleep;
+  assign bank_ready   = ~(u_rob.bank_sleep | u_rob.sleep_prev);
+  assign queue_head   = u_rob.u_queue.head;
+
+  for (genvar half = 0; half < 2; half++) begin : g_skid_look
+    assign skid_index[half] = u_rob.skid_index[half];
+    assign skid_tag[half]   = u_rob.skid_payload[half][0];
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_look
+    assign mark_held[b] = u_rob.g_bank[b].u_sram.mark_held;
+    assign mark_row[b]  = u_rob.g_bank[b].u_sram.mark_row;
+    assign read_mark[b] = u_rob.g_bank[b].u_sram.read_mark;
+  end
+
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_queue_look
+    assign queue_tag[slot] = u_rob.u_queue.entries[slot][0];
+  end
+
+  // Sequence number held at an index of the window
+  function automatic seq_t seq_at(input index_t index);
+    return release_seq + seq_t'(index_t'(index - index_t'(release_seq)));
+  endfunction
+
+  function automatic logic in_skid(input index_t index);
+    return skid_valid[index[0]] && skid_index[index[0]] == index;
+  endfunction
+
+  // Map, skids and sleep
+  for (genvar i = 0; i < DEPTH; i++) begin : g_index
+    logic in_flight;
+
+    assign in_flight = seq_t'(index_t'(index_t'(i) - index_t'(release_seq))) < queued;
+
+    always_comb begin
+      if (started) begin
+        written_is_held : assert (written[i] == (present[i] || in_flight));
+        present_ahead : assert (!(present[i] && in_flight));
+        present_awake : assert (!present[i] || !bank_sleep[bank_of(index_t'(i))]);
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_skid
+    always_comb begin
+      if (started && skid_valid[half]) begin
+        skid_present :
+        assert (present[skid_index[half]] && skid_index[half][0] == 1'(half) && bank_ready[bank_of(
+            skid_index[half]
+        )]);
+        skid_tagged : assert (skid_tag[half] == (seq_at(skid_index[half]) == watch));
+      end
+    end
+  end
+
+  // Banks. A row keeps the mark only while it holds the watched flit.
+  index_t watch_index;
+  logic   watch_banked;
+
+  assign watch_index = index_t'(watch);
+  assign watch_banked = seq_t'(watch - release_seq) < seq_t'(DEPTH) && present[watch_index] &&
+      !in_skid(
+      watch_index
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    index_t row_index;
+
+    assign row_index = index_of(bank_t'(b), mark_row[b]);
+
+    always_comb begin
+      if (started && mark_held[b] && present[row_index] && !in_skid(row_index)) begin
+        mark_only_watched : assert (seq_at(row_index) == watch);
+      end
+    end
+  end
+
+  // Output queue and read returns, in sequence order from R
+  seq_t first_return;
+  seq_t second_return;
+
+  assign first_return  = release_seq + seq_t'(queue_count);
+  assign second_return = first_return + 1'b1;
+
+  always_comb begin
+    if (started) begin
+      release_follows : assert (release_seq == expected);
+      queue_follows :
+      assert (32'(queued) == 32'(queue_count) + 32'(return_count) &&
+              32'(queued) <= QUEUE_DEPTH && return_count != 2'd3 && 32'(queue_head) < QUEUE_DEPTH);
+      stored_follows : assert (u_rob.stored_q == present[index_t'(announced_seq)]);
+      watch_marked :
+      assert (!watch_banked || (mark_held[bank_of(
+          watch_index
+      )] && mark_row[bank_of(
+          watch_index
+      )] == addr_of(
+          watch_index
+      )));
+      if (return_count != '0) begin
+        return_order : assert (u_rob.return_first == first_return[0]);
+        first_return_tagged :
+        assert (read_mark[bank_of(index_t'(first_return))] == (first_return == watch));
+      end
+      if (return_count == 2'd2) begin
+        second_return_tagged :
+        assert (read_mark[bank_of(index_t'(second_return))] == (second_return == watch));
+      end
+      if (announced && !(announced_seq == read_seq && 32'(queued) < QUEUE_DEPTH)) begin
+        announced_awake : assert (!bank_sleep[bank_of(index_t'(announced_seq))]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_queue
+    logic [1:0] slot;
+
+    assign slot = 2'((32'(queue_head) + k) % QUEUE_DEPTH);
+
+    always_comb begin
+      if (started && k < 32'(queue_count)) begin
+        queue_tagged : assert (queue_tag[slot] == (release_seq + seq_t'(k) == watch));
+      end
+    end
+  end
+
+  // Progress. Each stalled cycle either takes an arrival into the half of R
+  // or moves the release read one step on, so the stall count plus the free
+  // slots of that half and the remaining steps stays within the bound.
+  free_t  free_slots;
+  index_t release_index;
+  logic   release_half;
+  logic   release_bank_ready;
+  fill_t  steps_left;
+
+  assign release_index      = index_t'(release_seq);
+  assign release_half       = release_seq[0];
+  assign release_bank_ready = bank_ready[bank_of(release_index)];
+
+  always_comb begin
+    free_slots = '0;
+    for (int j = 0; j < DEPTH / 2; j++) begin
+      free_slots = free_slots + free_t'(!written[2*j+32'(release_half)]);
+    end
+  end
+
+  always_comb begin
+    if (return_count != '0) begin
+      steps_left = 3'd1;
+    end else if (skid_valid[release_half]) begin
+      steps_left = release_bank_ready ? 3'd3 : 3'd4;
+    end else begin
+      steps_left = release_bank_ready ? 3'd2 : 3'd3;
+    end
+  end
+
+  always_comb begin
+    if (started && !clear && hole_filled && !stream.valid) begin
+      stall_bounded :
+      assert (32'(stall) + 32'(steps_left) + 32'(free_slots) <= PROGRESS_CYCLES - 2);
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+  // Run by the cover run, so that no property above holds only because its
+  // trigger is out of reach
+
+  always_comb begin
+    if (started && !clear) begin
+      pair_returns_watch :
+      cover (return_count == 2'd2 && (first_return == watch || second_return == watch));
+      queue_full_watch : cover (queue_count == fill_t'(QUEUE_DEPTH) && pop && stream.payload[0]);
+      skid_holds_release :
+      cover (hole_filled && !stream.valid && skid_valid[release_half] &&
+             skid_index[release_half] != release_index);
+      stall_six : cover (stall == STALL_BITS'(6));
     end
   end
 
