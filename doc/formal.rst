@@ -26,11 +26,13 @@ reports PASS. A failed, undecided, timed-out or broken run fails the target,
 and every proof's log is kept in ``build/formal``.
 
 The proofs run on one global clock, except the APB crossing, which runs
-with two free clocks, and the reorder buffer, which keeps its clock gates
-(``multiclock on`` in both). On one global clock a gated flop loads on
-every step, so the other harnesses replace ``jj_clock_gate`` with an open
-gate (``dv/formal/jj_clock_gate_open.sv``). The gate enables are proved as
-properties of their own and by the unit checkers in simulation.
+with two free clocks (``multiclock on``). On one global clock a gated flop
+loads on every step, so most harnesses replace ``jj_clock_gate`` with an
+open gate (``dv/formal/jj_clock_gate_open.sv``). The gate enables are
+proved as properties of their own and by the unit checkers in simulation.
+The reorder buffer needs its closed gates to hold the skid and queue
+entries, so its script turns every gate into a load enable on the ungated
+clock instead (section 3.6).
 
 2 Results
 =========
@@ -41,9 +43,8 @@ build machine, at a load average near 16 on 8 cores. The whole run took
 325 s of wall-clock time and 482 s of processor time. The FEC decoder and
 clock gate rows were run with ``scripts/formal.py -j 1``, one proof at a
 time, at a load average near 22 on 8 cores, and took 471 s together. The
-reorder_buf row was run on its own and was not decided. It is kept in
-``dv/formal/undecided``, outside ``make formal``, so that the target runs
-only the checks that close.
+reorder_buf and reorder_cov rows were run the same way at a load average
+near 12 on 8 cores.
 
 ==============  ==========================  ===============  ================  =======  ========
 Proof           Unit and size               Engine           Method            Result   Time
@@ -67,9 +68,8 @@ replay_buf_128  the same, DEPTH 128         smtbmc bitwuzla  k-induction, 4    P
 replay_buf_256  the same, DEPTH 256         smtbmc bitwuzla  k-induction, 4    PASS     79 s
 replay_cov      the same, DEPTH 64          smtbmc yices     cover, 16 steps   PASS     7 s
 replay_cov_256  the same, DEPTH 256         smtbmc yices     cover, 16 steps   PASS     10 s
-reorder_buf     jj_reorder_buf, DEPTH 64    abc pdr          PDR               UNDEC    see text
-reorder_bmc     jj_reorder_buf, DEPTH 64    abc bmc3         bounded, 20       PASS     182 s
-                                                             steps
+reorder_buf     jj_reorder_buf, DEPTH 64    smtbmc bitwuzla  k-induction, 2    PASS     42 s
+reorder_cov     the same                    smtbmc yices     cover, 16 steps   PASS     9 s
 apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     177 s
                 two free clocks
 fec_syn_gate    jj_fec_dec                  abc pdr          PDR               PASS     6 s
@@ -109,7 +109,14 @@ replay_buf      jj_retry_ctrl_chk   next_follows_writes, freed_by_ack, window_bo
                                     walk_in_order, walk_continues, walk_follows,
                                     selective_requested, queue_bound
 reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
-                                    ack_follows_releases, release_progress
+                                    ack_follows_releases, release_progress,
+                                    release_follows, read_ahead_follows,
+                                    written_is_held, present_ahead,
+                                    no_sleep_with_flit, stored_follows,
+                                    announced_awake, skid_present,
+                                    skid_payload_matches, bank_holds_present,
+                                    return_order, return_payload_matches,
+                                    second_payload_matches, stall_bounded
 apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
                                     read_data_returned, access_fields
 fec_syn_gate,   jj_fec_dec_chk      syndrome_gate_took_flit, correct_gate_took_flit
@@ -242,14 +249,22 @@ this proof.
 ------------------
 
 The harness runs DEPTH 64, which gives two banks of 32 rows, with free
-writes, announcements, stream ready, link-down and datapath sleep. Each
-payload carries a one-bit tag in bit 0, set only for a watched sequence
-number chosen freely in the first cycle and held, and every other payload
-bit is zero. The RAM wrapper is replaced by a model that keeps bit 0 of
-each word (``dv/formal/jj_sram_sp_tag.sv``). A word that was never written,
-or was dropped by sleep, reads back as a free value, as the RAM wrapper
-returns X in simulation. The skid and queue entries keep their clock gates,
-so this proof runs with ``multiclock on`` and a free clock.
+writes, announcements, stream ready, link-down and datapath sleep. Bit 0 of
+each payload marks a watched sequence number, chosen freely in the first
+cycle and held, and every other payload bit is zero. The RAM wrapper is
+replaced by the model of the replay proof, which keeps only the row of the
+last marked write (``dv/formal/jj_sram_sp_mark.sv``, section 3.8). A read of
+any other row, or of that row after a sleep or an unmarked write, returns
+zero. The buffer never inspects its payload, so one mark at a free
+sequence number stands for any payload.
+
+The skid and output queue entries are written on gated clocks and rely on a
+closed gate to hold their contents. The script maps the AND gate of each
+``jj_clock_gate`` to a gate primitive, turns every gated flop into a flop
+with a load enable on the ungated clock with ``formalff -declockgate``, and
+fails if a latch is left. The gate samples its enable before the rising
+edge in both forms, so the unit behaves the same, and the proof runs on one
+global clock with one step per clock cycle.
 
 The environment follows the RX checker and the power manager:
 
@@ -263,40 +278,102 @@ The reference counts the releases since the last clear and marks every
 delivered flit of the window of DEPTH above that count until it is
 released. The properties are the following:
 
-- A released flit carries the tag of the reference count, so flits leave
-  in sequence order and each sequence number leaves once per delivery.
+- A released flit carries the mark of the reference count, so flits leave
+  in sequence order and each sequence number leaves once per delivery
+  (``release_payload_matches``).
 - A flit is released only after it was delivered, so no release passes a
-  hole.
-- ACK equals the reference count less one.
+  hole (``release_delivered``).
+- ACK equals the reference count less one (``ack_follows_releases``).
 - Once the oldest unreleased flit has been delivered, the stream is valid
-  within DEPTH/2 + 8 cycles (40 at DEPTH 64). The specification gives no
-  bound. A run of arrivals to one half keeps that half's skid full in every
-  cycle, and a half with a full skid is not read, so the release read can
-  wait for as many arrivals as the half window holds.
+  within DEPTH/2 + 8 cycles, 40 at DEPTH 64 (``release_progress``). The
+  specification gives no bound. A run of arrivals to one half keeps that
+  half's skid full in every cycle, and a half with a full skid is not
+  read, so the release read can wait for as many arrivals as the half
+  window holds.
 
-Only bit 0 of the released payload is compared, because every payload bit
-takes the same path through the skids, banks and queue.
+The induction step needs the invariants of the unit listed in the table
+below, which the harness asserts as well. R is the release pointer and the
+read pointer is the next sequence number to read from a bank.
 
-This property set is not proved. An earlier PDR run found the skid hold-off
-against a first bound of 12 cycles, which set the progress bound above. PDR
-on the corrected harness (``dv/formal/undecided/reorder_buf.sby``) ran for
-11 minutes and was stopped without a decision. ``make formal`` runs the same
-harness as a bounded check (``reorder_bmc``) of 20 steps of the free clock,
-which is reset and 9 clock cycles. This reaches the bypass, the skids, bank
-wake and the first release reads, and checks order, delivery and ACK there.
-It cannot reach the progress bound, a full window or a wrap of the sequence
-numbers, which remain covered by the checker in the unit and top-level
-simulations only.
+=========================  ==================================================
+Assertion                  Invariant
+=========================  ==================================================
+release_follows            R equals the reference count.
+queue_follows              The read pointer is ahead of R by the queue fill
+                           plus the reads returning, at most 3, and the
+                           queue head is one of its three slots.
+written_is_held            A delivered flit of the window lies between R and
+                           the read pointer or is marked present, and a
+                           present flit is delivered.
+present_ahead              No flit between R and the read pointer is marked
+                           present.
+present_awake              The bank of every present flit is awake.
+stored_follows             The registered stored flag of the next write
+                           equals the present mark of the announced
+                           sequence number.
+announced_awake            The bank of an announced flit that will not go
+                           straight to the output queue is awake.
+skid_present,              A full skid holds a present flit of its own half,
+skid_tagged                with that flit's mark, and its bank is ready.
+watch_marked,              The watched flit, present and not in a skid, is
+mark_only_watched          the marked row of its bank, and a marked row
+                           that holds a present flit holds the watched one.
+return_order,              The reads returning are the flits at R plus the
+first_return_tagged,       queue fill and the one after it, the first from
+second_return_tagged       the half that the queue expects, and each bank's
+                           read register holds their marks.
+queue_tagged               Each queue entry from the head holds the mark of
+                           R plus its place.
+stall_bounded              While the oldest flit is delivered and not
+                           offered, the stall count plus the free slots of
+                           the half of R and the steps left to the release
+                           stays within the progress bound less 2.
+=========================  ==================================================
 
-Two further runs on the same harness did not close. PDR ran for 20 minutes
-without a decision, in which ABC proved one of its four property outputs and
-timed out on the other three in each of 42 passes. A bounded check of 40
-steps reached 18 steps in 380 s, the last step alone taking 240 s, so
-``make formal`` keeps 20 steps. Each clock cycle takes two steps of the free
-clock, and the 40-cycle progress bound alone would need more than 80 steps.
-A single-clock harness with the gated skid and queue entries modelled by
-load enables, and k-induction with invariants on the window, the skids and
-the queue, were not tried in this version.
+The steps left are 1 while the release read is returning, 2 with the skid
+of the half of R empty and its bank ready, and one more for a full skid and
+one more for a bank that is not yet ready. In every stalled cycle the unit
+either takes a new flit into a free slot of that half or moves one step
+closer to the release, so the sum never grows and the stall count stays
+below DEPTH/2 + 8.
+
+The proof closes by k-induction at depth 2 with bitwuzla, in 42 s at DEPTH
+64. At DEPTH 32 yices needed about 2 minutes where bitwuzla needed 18 s,
+and at DEPTH 64 yices had not finished the induction step of depth 4 after
+10 minutes. A run at DEPTH 128, outside ``make formal``, passed in 273 s.
+At DEPTH 256, which has two banks to each half and a bank select on the
+read return, the harness adds the select to its invariants, and bitwuzla
+had not finished the induction step when the run was stopped after 30
+minutes.
+
+reorder_cov runs the same harness in cover mode and reaches, within 13
+steps, a pair of reads returning the watched flit, a release of the
+watched flit from a full output queue, a stall while the skid of the half
+of R holds a later flit, and a stall of 6 cycles. A full window, a wrap of
+the sequence numbers and the longest stall are beyond the cover depth and
+are covered by the induction step only.
+
+Each of the planted bugs in the table below, applied to a copy of the
+unit, made the proof fail in the induction step.
+
+================================================  ======================
+Planted bug                                       First failed assertion
+================================================  ======================
+Release read while the skid of its half is full   skid_present
+Release read only while both skids are empty      stall_bounded
+Stored flag without the write of the cycle        stored_follows
+Bypass with the output queue not empty            queue_follows
+Second read leaves its present mark               present_ahead
+================================================  ======================
+
+The checker of the unit carries the same invariants in simulation. In
+place of the RAM model invariants it tracks the rows written since their
+bank last slept and not read since (``bank_holds_present``), and it
+compares the skid contents and each returning read with a copy of the
+delivered payload (``skid_payload_matches``, ``return_payload_matches`` and
+``second_payload_matches``). The queue entries are checked as they are
+released. The earlier bounded check of 20 steps and the undecided PDR run
+are replaced by this proof.
 
 3.7 APB crossing
 ----------------
@@ -399,7 +476,7 @@ replay read in another bank needs 64 writes first and is beyond the cover
 depth. The induction step covers it, but no cover trace shows it. In
 simulation the bound checkers compare every offered replay with a copy of
 the payload taken and check every bank write against the live entries.
-=======
+
 3.9 Clock gate enables
 ----------------------
 
@@ -462,7 +539,8 @@ not kept.
 The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
-- The reorder buffer beyond the bounded check of section 3.6.
+- The reorder buffer at DEPTH 256, which has two banks to each half
+  (section 3.6).
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of
   linearity.

@@ -328,6 +328,30 @@ module reorder_buf_prove
     end
   end
 
+  // Several banks to a half
+  if (BANKS > 2) begin : g_groups
+    logic [1:0][BANK_BITS-2:0] return_group;
+
+    for (genvar half = 0; half < 2; half++) begin : g_group_look
+      assign return_group[half] = u_rob.g_return_group.return_group[half];
+    end
+
+    always_comb begin
+      if (started && return_count != '0) begin
+        first_return_group :
+        assert (return_group[u_rob.return_first] == (BANK_BITS - 1)'(bank_of(
+            index_t'(first_return)
+        ) >> 1));
+      end
+      if (started && return_count == 2'd2) begin
+        second_return_group :
+        assert (return_group[!u_rob.return_first] == (BANK_BITS - 1)'(bank_of(
+            index_t'(second_return)
+        ) >> 1));
+      end
+    end
+  end
+
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_queue
     logic [1:0] slot;
 

@@ -77,7 +77,7 @@ The figures below were measured by the make target named in each row, on this ve
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, jj_replay_buf, jj_rx_unpack and jj_fec_dec failed at earlier commits (the first two now pass clock tree synthesis on hold), 4 units and 5 parts not laid out (`syn/README.rst`, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 90.6% of lines (replay and retry) and 92.3% of branches (common), whole design 99.2% and 98.3% | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
-| Proofs | decided within the limit of each | 21 runs (proofs, cover runs and the bounded reorder check) pass in 218 s on 4 jobs | `make formal` |
+| Proofs | decided within the limit of each | 22 runs (proofs and cover runs). The earlier set of 21, with a bounded reorder check in place of the reorder proof and its cover run, passed in 218 s on 4 jobs. The reorder proof at DEPTH 64 and its cover run pass in 42 s and 9 s on one job | `make formal` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -101,7 +101,7 @@ The items below are open in this version. Each has its reason.
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Six units passed at earlier commits and keep their rows. Port delays are now referred to a flop's clock arrival, so an input-fed flop is no longer held to the whole insertion delay, and jj_rx_unpack and jj_replay_buf pass clock tree synthesis with no or few hold repairs (jj_replay_buf had failed there, the first attempt). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
 | Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
-| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, APB crossing and the gate enables. The reorder buffer is checked to 20 steps only, because PDR did not finish in 20 minutes, so its release progress bound is not reached. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
+| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, and within DEPTH/2 + 8 cycles once the oldest flit is delivered) closes by k-induction at DEPTH 64 and, run by hand, at 128. At DEPTH 256 the induction step was not decided in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. A sequence under way when the conditions come true does not count. `training_sequences` checks TRAIN and RETRAIN exactly on the wire, and WAKE only against a lower bound on when the far ALIGNED mark arrived. |
