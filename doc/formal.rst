@@ -44,7 +44,7 @@ build machine, at a load average near 16 on 8 cores. The whole run took
 clock gate rows were run with ``scripts/formal.py -j 1``, one proof at a
 time, at a load average near 22 on 8 cores, and took 471 s together. The
 reorder_buf and reorder_cov rows were run the same way at a load average
-near 12 on 8 cores.
+near 11 on 8 cores.
 
 ==============  ==========================  ===============  ================  =======  ========
 Proof           Unit and size               Engine           Method            Result   Time
@@ -68,8 +68,8 @@ replay_buf_128  the same, DEPTH 128         smtbmc bitwuzla  k-induction, 4    P
 replay_buf_256  the same, DEPTH 256         smtbmc bitwuzla  k-induction, 4    PASS     79 s
 replay_cov      the same, DEPTH 64          smtbmc yices     cover, 16 steps   PASS     7 s
 replay_cov_256  the same, DEPTH 256         smtbmc yices     cover, 16 steps   PASS     10 s
-reorder_buf     jj_reorder_buf, DEPTH 64    smtbmc bitwuzla  k-induction, 2    PASS     42 s
-reorder_cov     the same                    smtbmc yices     cover, 16 steps   PASS     9 s
+reorder_buf     jj_reorder_buf, DEPTH 64    smtbmc bitwuzla  k-induction, 2    PASS     119 s
+reorder_cov     the same                    smtbmc bitwuzla  cover, 16 steps   PASS     91 s
 apb_cdc         jj_apb_cdc, STAGES 2,       abc pdr          PDR               PASS     177 s
                 two free clocks
 fec_syn_gate    jj_fec_dec                  abc pdr          PDR               PASS     6 s
@@ -110,13 +110,16 @@ replay_buf      jj_retry_ctrl_chk   next_follows_writes, freed_by_ack, window_bo
                                     selective_requested, queue_bound
 reorder_buf     jj_reorder_buf_chk  release_delivered, release_payload_matches,
                                     ack_follows_releases, release_progress,
-                                    release_follows, read_ahead_follows,
-                                    written_is_held, present_ahead,
-                                    no_sleep_with_flit, stored_follows,
-                                    announced_awake, skid_present,
+                                    release_run_rate, release_follows,
+                                    read_ahead_follows, written_is_held,
+                                    present_ahead, present_ready,
+                                    stored_follows, follow_follows,
+                                    park_follows, announced_awake,
+                                    skid_stored, skid_own_half, skid_unique,
                                     skid_payload_matches, bank_holds_present,
                                     return_order, return_payload_matches,
-                                    second_payload_matches, stall_bounded
+                                    second_payload_matches, run_written,
+                                    run_next_queued, stall_bounded
 apb_cdc         jj_apb_cdc_chk      ready_in_access, one_access_per_transfer,
                                     read_data_returned, access_fields
 fec_syn_gate,   jj_fec_dec_chk      syndrome_gate_took_flit, correct_gate_took_flit
@@ -284,16 +287,23 @@ released. The properties are the following:
 - A flit is released only after it was delivered, so no release passes a
   hole (``release_delivered``).
 - ACK equals the reference count less one (``ack_follows_releases``).
+- A flit that fills the hole at R while the flit after it is delivered
+  leaves in the next cycle, and every flit delivered before the fill
+  leaves right after it, one per cycle, while the stream stays ready and no
+  half has a full skid with an arrival to park (``release_run_rate``). This
+  is the unit's part of the release bound of the Juja-DLL Interface
+  Specification, section 7.3. The condition on the skid is internal to the
+  unit, and that the RX checker never fills a skid is argued and not
+  proved.
 - Once the oldest unreleased flit has been delivered, the stream is valid
-  within DEPTH/2 + 8 cycles, 40 at DEPTH 64 (``release_progress``). The
-  specification gives no bound. A run of arrivals to one half keeps that
-  half's skid full in every cycle, and a half with a full skid is not
-  read, so the release read can wait for as many arrivals as the half
-  window holds.
+  within DEPTH/2 + 8 cycles, 40 at DEPTH 64, whatever arrives
+  (``release_progress``). A half with a full skid and an arrival to park is
+  not read from its bank, and a run of arrivals to one half can keep it so
+  for as many arrivals as the half window holds.
 
 The induction step needs the invariants of the unit listed in the table
 below, which the harness asserts as well. R is the release pointer and the
-read pointer is the next sequence number to read from a bank.
+read pointer is the next sequence number to read.
 
 =========================  ==================================================
 Assertion                  Invariant
@@ -307,51 +317,63 @@ written_is_held            A delivered flit of the window lies between R and
                            present flit is delivered.
 present_ahead              No flit between R and the read pointer is marked
                            present.
-present_awake              The bank of every present flit is awake.
-stored_follows             The registered stored flag of the next write
-                           equals the present mark of the announced
-                           sequence number.
+present_ready              The bank of every present flit is awake and was
+                           awake in the cycle before.
+stored_follows,            The registered marks of the next write (stored,
+follow_follows,            reads following the fill, park in each half)
+park_follows               agree with the present map, the read pointer and
+                           the announced sequence number.
 announced_awake            The bank of an announced flit that will not go
                            straight to the output queue is awake.
-skid_present,              A full skid holds a present flit of its own half,
-skid_tagged                with that flit's mark, and its bank is ready.
+skid_present, skid_once,   A valid skid entry holds a present flit of its own
+skid_tagged                half, with that flit's mark, no two entries hold
+                           the same flit, and no read is returning from a
+                           valid entry.
 watch_marked,              The watched flit, present and not in a skid, is
 mark_only_watched          the marked row of its bank, and a marked row
                            that holds a present flit holds the watched one.
-return_order,              The reads returning are the flits at R plus the
-first_return_tagged,       queue fill and the one after it, the first from
-second_return_tagged       the half that the queue expects, and each bank's
-                           read register holds their marks.
+return_order, hit_once,    The reads returning are the flits at R plus the
+hit_returning, hit_index,  queue fill and the one after it, the first from
+first_return_tagged,       the half that the queue expects. Each comes from
+second_return_tagged       at most one skid entry of its half, which holds
+                           it, or else from its bank's read register, and
+                           carries its mark.
 queue_tagged               Each queue entry from the head holds the mark of
                            R plus its place.
+run_written,               In a run, every flit of the run is delivered, and
+run_next_queued            while the run goes on the read pointer is at
+                           least two ahead of R.
 stall_bounded              While the oldest flit is delivered and not
                            offered, the stall count plus the free slots of
                            the half of R and the steps left to the release
                            stays within the progress bound less 2.
 =========================  ==================================================
 
-The steps left are 1 while the release read is returning, 2 with the skid
-of the half of R empty and its bank ready, and one more for a full skid and
-one more for a bank that is not yet ready. In every stalled cycle the unit
-either takes a new flit into a free slot of that half or moves one step
-closer to the release, so the sum never grows and the stall count stays
-below DEPTH/2 + 8.
+The steps left are 1 while the release read is returning and 2 while the
+flit at R can be read, from its bank or a skid entry. A full skid with an
+arrival to park in the half of R adds one, and so does a bank that is not
+ready. In every stalled cycle the unit either takes a new flit into a free
+slot of that half or moves one step closer to the release, so the sum never
+grows and the stall count stays below DEPTH/2 + 8.
 
-The proof closes by k-induction at depth 2 with bitwuzla, in 42 s at DEPTH
-64. At DEPTH 32 yices needed about 2 minutes where bitwuzla needed 18 s,
-and at DEPTH 64 yices had not finished the induction step of depth 4 after
-10 minutes. A run at DEPTH 128, outside ``make formal``, passed in 273 s.
-At DEPTH 256, which has two banks to each half and a bank select on the
-read return, the harness adds the select to its invariants, and bitwuzla
-had not finished the induction step when the run was stopped after 30
-minutes.
+The proof closes by k-induction at depth 2 with bitwuzla, in 119 s at
+DEPTH 64. On the previous design of the unit, with a skid of one entry per half
+and without the run property, yices needed about 2 minutes at DEPTH 32
+where bitwuzla needed 18 s, and at DEPTH 64 yices had not finished the
+induction step of depth 4 after 10 minutes. On that design a run at DEPTH
+128, outside ``make formal``, passed in 273 s, and at DEPTH 256, which has
+two banks to each half and a bank select on the read return, bitwuzla had
+not finished the induction step when the run was stopped after 30 minutes.
+DEPTH 128 and 256 were not run on the present design.
 
-reorder_cov runs the same harness in cover mode and reaches, within 13
-steps, a pair of reads returning the watched flit, a release of the
-watched flit from a full output queue, a stall while the skid of the half
-of R holds a later flit, and a stall of 6 cycles. A full window, a wrap of
-the sequence numbers and the longest stall are beyond the cover depth and
-are covered by the induction step only.
+reorder_cov runs the same harness in cover mode and reaches, within 15
+steps, reads that start with the flit filling the hole, a read of the
+watched flit from a skid entry, a run of three releases, a pair of reads
+returning the watched flit, a release of the watched flit from a full
+output queue, and a full skid with an arrival to park. A stall of the
+release needs such a skid in the half of R, and a separate cover run found
+no stalled cycle within 17 steps (it was stopped after 15 minutes in step
+18). The stall bound is therefore shown by the induction step only.
 
 Each of the planted bugs in the table below, applied to a copy of the
 unit, made the proof fail in the induction step.
@@ -359,17 +381,18 @@ unit, made the proof fail in the induction step.
 ================================================  ======================
 Planted bug                                       First failed assertion
 ================================================  ======================
-Release read while the skid of its half is full   skid_present
-Release read only while both skids are empty      stall_bounded
-Stored flag without the write of the cycle        stored_follows
 Bypass with the output queue not empty            queue_follows
+Bypass while reads start with the filling flit    release_run_rate
+Reads after a fill taken without the fill         written_is_held
+Stored flag without the write of the cycle        stored_follows
 Second read leaves its present mark               present_ahead
+Release read only while both skids are empty      stall_bounded
 ================================================  ======================
 
 The checker of the unit carries the same invariants in simulation. In
 place of the RAM model invariants it tracks the rows written since their
-bank last slept and not read since (``bank_holds_present``), and it
-compares the skid contents and each returning read with a copy of the
+bank last slept and not read out since (``bank_holds_present``), and it
+compares every valid skid entry and each returning read with a copy of the
 delivered payload (``skid_payload_matches``, ``return_payload_matches`` and
 ``second_payload_matches``). The queue entries are checked as they are
 released. The earlier bounded check of 20 steps and the undecided PDR run
@@ -539,8 +562,9 @@ not kept.
 The following items of the verification plan have no proof in this version.
 They remain covered by the unit and top-level simulations only.
 
-- The reorder buffer at DEPTH 256, which has two banks to each half
-  (section 3.6).
+- The reorder buffer at DEPTH 128 and 256 (section 3.6), and the release
+  of a run behind a filled hole when a skid is full with an arrival to
+  park.
 - The CRC pipeline for a single set bit outside the positions of section
   3.1, and any span with more than one set bit beyond the argument of
   linearity.

@@ -187,17 +187,21 @@ module reorder_buf_prove
   // Strengthening
   // ==========================================================================
   // Invariants of the unit that the induction step needs. Flits from R up
-  // to the read pointer are in the output queue or returning from a bank,
-  // and every other delivered flit is marked present, in its bank or in the
-  // skid of its half.
+  // to the read pointer are in the output queue or returning from a bank or
+  // skid entry, and every other delivered flit is marked present, in its
+  // bank or in a skid entry of its half.
+
+  localparam int unsigned SKID_DEPTH = 4;
+  localparam int unsigned SKIDS = 2 * SKID_DEPTH;
 
   seq_t                                    release_seq;
   seq_t                                    read_seq;
   seq_t                                    queued;
   logic   [      DEPTH-1:0]                present;
-  logic   [            1:0]                skid_valid;
-  index_t [            1:0]                skid_index;
-  logic   [            1:0]                skid_tag;
+  logic   [      SKIDS-1:0]                skid_valid;
+  index_t [      SKIDS-1:0]                skid_index;
+  logic   [      SKIDS-1:0]                skid_tag;
+  logic   [      SKIDS-1:0]                return_hit;
   fill_t                                   queue_count;
   logic   [            1:0]                return_count;
   logic   [      BANKS-1:0]                bank_sleep;
@@ -207,21 +211,27 @@ module reorder_buf_prove
   logic   [      BANKS-1:0]                read_mark;
   logic   [QUEUE_DEPTH-1:0]                queue_tag;
   logic   [            1:0]                queue_head;
+  logic   [            1:0]                skid_full;
 
   assign release_seq  = u_rob.release_seq;
   assign read_seq     = u_rob.read_seq;
   assign queued       = read_seq - release_seq;
   assign present      = u_rob.present;
   assign skid_valid   = u_rob.skid_valid;
+  assign return_hit   = u_rob.return_hit;
   assign queue_count  = u_rob.queue_count;
   assign return_count = u_rob.return_count;
   assign bank_sleep   = u_rob.bank_sleep;
   assign bank_ready   = ~(u_rob.bank_sleep | u_rob.sleep_prev);
   assign queue_head   = u_rob.u_queue.head;
 
-  for (genvar half = 0; half < 2; half++) begin : g_skid_look
-    assign skid_index[half] = u_rob.skid_index[half];
-    assign skid_tag[half]   = u_rob.skid_payload[half][0];
+  for (genvar entry = 0; entry < SKIDS; entry++) begin : g_skid_look
+    assign skid_index[entry] = u_rob.skid_index[entry];
+    assign skid_tag[entry]   = u_rob.skid_payload[entry][0];
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_full_look
+    assign skid_full[half] = &skid_valid[half*SKID_DEPTH+:SKID_DEPTH];
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_look
@@ -240,10 +250,15 @@ module reorder_buf_prove
   endfunction
 
   function automatic logic in_skid(input index_t index);
-    return skid_valid[index[0]] && skid_index[index[0]] == index;
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < SKIDS; entry++) begin
+      found = found || (skid_valid[entry] && skid_index[entry] == index);
+    end
+    return found;
   endfunction
 
-  // Map, skids and sleep
+  // Map and sleep
   for (genvar i = 0; i < DEPTH; i++) begin : g_index
     logic in_flight;
 
@@ -253,19 +268,36 @@ module reorder_buf_prove
       if (started) begin
         written_is_held : assert (written[i] == (present[i] || in_flight));
         present_ahead : assert (!(present[i] && in_flight));
-        present_awake : assert (!present[i] || !bank_sleep[bank_of(index_t'(i))]);
+        present_ready : assert (!present[i] || bank_ready[bank_of(index_t'(i))]);
       end
     end
   end
 
-  for (genvar half = 0; half < 2; half++) begin : g_skid
+  // Skid entries, each holding a present flit of its half once
+  for (genvar entry = 0; entry < SKIDS; entry++) begin : g_skid
+    localparam int unsigned HALF = entry / SKID_DEPTH;
+
     always_comb begin
-      if (started && skid_valid[half]) begin
+      if (started && skid_valid[entry]) begin
         skid_present :
-        assert (present[skid_index[half]] && skid_index[half][0] == 1'(half) && bank_ready[bank_of(
-            skid_index[half]
-        )]);
-        skid_tagged : assert (skid_tag[half] == (seq_at(skid_index[half]) == watch));
+        assert (present[skid_index[entry]] && skid_index[entry][0] == 1'(HALF) &&
+                bank_ready[bank_of(
+            skid_index[entry]
+        )] && !return_hit[entry]);
+        skid_tagged : assert (skid_tag[entry] == (seq_at(skid_index[entry]) == watch));
+      end
+    end
+
+    for (genvar other = entry + 1; other < SKIDS; other++) begin : g_pair
+      always_comb begin
+        if (started) begin
+          skid_once :
+          assert (!(skid_valid[entry] && skid_valid[other] &&
+                    skid_index[entry] == skid_index[other]));
+        end
+        if (started && other / SKID_DEPTH == HALF) begin
+          hit_once : assert (!(return_hit[entry] && return_hit[other]));
+        end
       end
     end
   end
@@ -292,12 +324,64 @@ module reorder_buf_prove
     end
   end
 
-  // Output queue and read returns, in sequence order from R
-  seq_t first_return;
-  seq_t second_return;
+  // Arrival marks, registered from the announcement
+  index_t announced_index;
+  logic   announced_direct;
 
-  assign first_return  = release_seq + seq_t'(queue_count);
+  assign announced_index  = index_t'(announced_seq);
+  assign announced_direct = announced_seq == read_seq && 32'(queued) < QUEUE_DEPTH;
+
+  always_comb begin
+    if (started) begin
+      stored_follows : assert (u_rob.stored_q == present[announced_index]);
+      follow_follows :
+      assert (u_rob.follow_q == (announced && announced_seq == read_seq &&
+                                 !present[announced_index] && present[announced_index+1'b1]));
+      if (announced && !announced_direct) begin
+        announced_awake : assert (!bank_sleep[bank_of(announced_index)]);
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_park
+    always_comb begin
+      if (started) begin
+        park_follows :
+        assert (u_rob.park_q[half] == (announced && announced_seq[0] == 1'(half) &&
+                                       !announced_direct));
+      end
+    end
+  end
+
+  // Output queue and read returns, in sequence order from R. A return from
+  // a skid entry comes from the entry that the read took.
+  seq_t       first_return;
+  seq_t       second_return;
+  logic [1:0] returning;
+  logic [1:0] return_from_skid;
+  logic [1:0] return_skid_tag;
+  logic [1:0] return_skid_index_ok;
+
+  assign first_return = release_seq + seq_t'(queue_count);
   assign second_return = first_return + 1'b1;
+  assign returning = first_return[0] ? {return_count != '0, return_count == 2'd2} :
+      {return_count == 2'd2, return_count != '0};
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      return_from_skid[half]     = 1'b0;
+      return_skid_tag[half]      = 1'b0;
+      return_skid_index_ok[half] = 1'b1;
+      for (int slot = 0; slot < SKID_DEPTH; slot++) begin
+        if (return_hit[half*SKID_DEPTH+slot]) begin
+          return_from_skid[half] = 1'b1;
+          return_skid_tag[half] = skid_tag[half*SKID_DEPTH+slot];
+          return_skid_index_ok[half] = skid_index[half*SKID_DEPTH+slot] ==
+              index_t'((first_return[0] == 1'(half)) ? first_return : second_return);
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (started) begin
@@ -305,7 +389,6 @@ module reorder_buf_prove
       queue_follows :
       assert (32'(queued) == 32'(queue_count) + 32'(return_count) &&
               32'(queued) <= QUEUE_DEPTH && return_count != 2'd3 && 32'(queue_head) < QUEUE_DEPTH);
-      stored_follows : assert (u_rob.stored_q == present[index_t'(announced_seq)]);
       watch_marked :
       assert (!watch_banked || (mark_held[bank_of(
           watch_index
@@ -314,17 +397,22 @@ module reorder_buf_prove
       )] == addr_of(
           watch_index
       )));
+      hit_returning : assert ((return_from_skid & ~returning) == '0);
+      hit_index : assert (return_skid_index_ok == 2'b11);
       if (return_count != '0) begin
         return_order : assert (u_rob.return_first == first_return[0]);
         first_return_tagged :
-        assert (read_mark[bank_of(index_t'(first_return))] == (first_return == watch));
+        assert ((return_from_skid[first_return[0]] ? return_skid_tag[first_return[0]] :
+                 read_mark[bank_of(
+            index_t'(first_return)
+        )]) == (first_return == watch));
       end
       if (return_count == 2'd2) begin
         second_return_tagged :
-        assert (read_mark[bank_of(index_t'(second_return))] == (second_return == watch));
-      end
-      if (announced && !(announced_seq == read_seq && 32'(queued) < QUEUE_DEPTH)) begin
-        announced_awake : assert (!bank_sleep[bank_of(index_t'(announced_seq))]);
+        assert ((return_from_skid[second_return[0]] ? return_skid_tag[second_return[0]] :
+                 read_mark[bank_of(
+            index_t'(second_return)
+        )]) == (second_return == watch));
       end
     end
   end
@@ -338,13 +426,13 @@ module reorder_buf_prove
     end
 
     always_comb begin
-      if (started && return_count != '0) begin
+      if (started && return_count != '0 && !return_from_skid[first_return[0]]) begin
         first_return_group :
         assert (return_group[u_rob.return_first] == (BANK_BITS - 1)'(bank_of(
             index_t'(first_return)
         ) >> 1));
       end
-      if (started && return_count == 2'd2) begin
+      if (started && return_count == 2'd2 && !return_from_skid[second_return[0]]) begin
         second_return_group :
         assert (return_group[!u_rob.return_first] == (BANK_BITS - 1)'(bank_of(
             index_t'(second_return)
@@ -372,11 +460,13 @@ module reorder_buf_prove
   index_t release_index;
   logic   release_half;
   logic   release_bank_ready;
+  logic   release_blocked;
   fill_t  steps_left;
 
   assign release_index      = index_t'(release_seq);
   assign release_half       = release_seq[0];
   assign release_bank_ready = bank_ready[bank_of(release_index)];
+  assign release_blocked    = skid_full[release_half] && u_rob.park_q[release_half];
 
   always_comb begin
     free_slots = '0;
@@ -388,10 +478,10 @@ module reorder_buf_prove
   always_comb begin
     if (return_count != '0) begin
       steps_left = 3'd1;
-    end else if (skid_valid[release_half]) begin
-      steps_left = release_bank_ready ? 3'd3 : 3'd4;
+    end else if (in_skid(release_index)) begin
+      steps_left = 3'd2;
     end else begin
-      steps_left = release_bank_ready ? 3'd2 : 3'd3;
+      steps_left = 3'd2 + fill_t'(release_blocked) + fill_t'(!release_bank_ready);
     end
   end
 
@@ -399,6 +489,47 @@ module reorder_buf_prove
     if (started && !clear && hole_filled && !stream.valid) begin
       stall_bounded :
       assert (32'(stall) + 32'(steps_left) + 32'(free_slots) <= PROGRESS_CYCLES - 2);
+    end
+  end
+
+  // Run behind a filled hole. The filling flit leaves in the next cycle and
+  // every flit delivered before the fill right after it, one per cycle,
+  // while the stream stays ready and no full skid holds off a bank read.
+  logic             fill;
+  logic             run_active;
+  logic [DEPTH-1:0] run_held;
+  logic             unblocked;
+
+  assign unblocked = !(skid_full[0] && u_rob.park_q[0]) && !(skid_full[1] && u_rob.park_q[1]);
+  assign fill = wr_valid && wr_seq == expected && !hole_filled &&
+      written[index_t'(expected)+1'b1] && ready && unblocked;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      run_active <= 1'b0;
+    end else if (fill) begin
+      run_active <= 1'b1;
+      run_held   <= written;
+    end else begin
+      run_active <= run_active && pop && unblocked && run_held[index_t'(expected)+1'b1];
+      if (pop) begin
+        run_held[index_t'(expected)] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && !clear && run_active) begin
+      release_run_rate : assert (stream.valid);
+    end
+  end
+
+  always_comb begin
+    if (started && run_active) begin
+      run_written : assert ((run_held & ~written) == '0);
+      if (run_held[index_t'(expected)+1'b1]) begin
+        run_next_queued : assert (32'(queued) >= 2);
+      end
     end
   end
 
@@ -413,10 +544,12 @@ module reorder_buf_prove
       pair_returns_watch :
       cover (return_count == 2'd2 && (first_return == watch || second_return == watch));
       queue_full_watch : cover (queue_count == fill_t'(QUEUE_DEPTH) && pop && stream.payload[0]);
-      skid_holds_release :
-      cover (hole_filled && !stream.valid && skid_valid[release_half] &&
-             skid_index[release_half] != release_index);
-      stall_six : cover (stall == STALL_BITS'(6));
+      skid_full_half : cover (skid_full != '0 && u_rob.park_q == skid_full);
+      skid_returns_watch : cover (return_from_skid != '0 && first_return == watch);
+      reads_follow_fill : cover (u_rob.follow_q && wr_valid && wr_seq == expected);
+      run_of_three :
+      cover (run_active && pop && run_held[index_t'(expected)+1'b1] &&
+                            run_held[index_t'(expected)+2'd2]);
     end
   end
 

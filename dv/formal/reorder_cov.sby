@@ -3,7 +3,7 @@ mode cover
 depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top reorder_buf_prove jj_tables_pkg.sv jj_pkg.sv jj_rob_if.sv jj_local_if.sv jj_payload_if.sv jj_clock_gate.sv jj_sram_sp_mark.sv jj_reorder_queue.sv jj_reorder_buf.sv reorder_buf_prove.sv
