@@ -444,7 +444,8 @@ make coverage   Built, line, branch and functional coverage of the runs made
 make formal     Built, every proof of the proof document in CI, the FEC
                 decoder in three parts, the replay buffer at three depths with
                 two cover runs, the clock gate enables one proof each, and the
-                reorder buffer bounded only (Juja-DLL Formal Proofs)
+                reorder buffer at DEPTH 64 with a cover run (Juja-DLL Formal
+                Proofs)
 make synth      Built, each unit and the whole block, default and layout builds,
                 setup and hold at both corners
 make pnr        Built for the 4-64-4 build unit by unit, not every unit laid out
