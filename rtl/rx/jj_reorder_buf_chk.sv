@@ -23,12 +23,20 @@ module jj_reorder_buf_chk
     input logic                        wr_valid,
     input seq_t                        wr_seq,
     input payload_t                    wr_payload,
+    input logic                        next_valid,
+    input seq_t                        next_seq,
+    input logic                        stored,
     input seq_t                        release_seq,
     input seq_t                        read_seq,
     input seq_t                        ack,
     input logic     [   FILL_BITS-1:0] occupied,
+    input logic     [   FILL_BITS-1:0] queue_count,
+    input logic     [             1:0] return_count,
+    input logic                        return_first,
+    input payload_t                    half_data   [           2],
     input logic     [2*SKID_DEPTH-1:0] skid_valid,
     input logic     [  INDEX_BITS-1:0] skid_index  [2*SKID_DEPTH],
+    input payload_t                    skid_payload[2*SKID_DEPTH],
     input logic     [             1:0] drain,
     input logic     [             1:0] write_direct,
     input logic     [             1:0] to_skid,
@@ -293,6 +301,171 @@ module jj_reorder_buf_chk
   release_run_rate :
   assert property (run_active |-> valid);
 
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+  // The reorder proof closes its induction on the same invariants. Flits
+  // from R up to the read pointer are in the output queue or returning from
+  // a bank or skid entry, and every other delivered flit is marked present,
+  // in its bank or in a skid entry of its half.
+
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+
+  typedef logic [BANK_BITS-1:0] bank_t;
+
+  function automatic bank_t bank_of(input index_t index);
+    return bank_t'(((32'(index) >> 1) >> ADDR_BITS) * 2 + 32'(index[0]));
+  endfunction
+
+  function automatic index_t index_of(input int unsigned bank, input logic [ADDR_BITS-1:0] addr);
+    return index_t'((((bank >> 1) * BANK_WORDS + 32'(addr)) << 1) + (bank & 1));
+  endfunction
+
+  logic   [DEPTH-1:0] in_flight;
+  logic   [DEPTH-1:0] in_skid;
+  logic   [DEPTH-1:0] ready_map;
+  logic   [DEPTH-1:0] banked;
+  logic   [BANKS-1:0] bank_ready;
+  index_t             first_read;
+  index_t             first_return;
+  index_t             second_return;
+  logic               announced;
+  seq_t               announced_seq;
+  index_t             announced_index;
+  logic               announced_direct;
+
+  assign bank_ready       = ~(bank_sleep | sleep_prev);
+  assign first_read       = index_t'(read_seq) + index_t'(follow_q);
+  assign first_return     = index_t'(release_seq + seq_t'(queue_count));
+  assign second_return    = first_return + 1'b1;
+  assign announced_index  = index_t'(announced_seq);
+  assign announced_direct = announced_seq == read_seq && 32'(occupied) < QUEUE_DEPTH;
+
+  always_comb begin
+    in_skid = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      in_flight[i] = seq_t'(index_t'(index_t'(i) - index_t'(release_seq))) <
+          seq_t'(read_seq - release_seq);
+      ready_map[i] = bank_ready[bank_of(index_t'(i))];
+    end
+    for (int entry = 0; entry < SKIDS; entry++) begin
+      if (skid_valid[entry]) begin
+        in_skid[skid_index[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // Rows written since their bank last slept and not read out since
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      banked <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (bank_sleep[bank_of(index_t'(i))]) begin
+          banked[i] <= 1'b0;
+        end
+      end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (bank_access[bank] && bank_we[bank]) begin
+          banked[index_of(bank, bank_addr[bank])] <= 1'b1;
+        end
+      end
+      if (read_first) begin
+        banked[first_read] <= 1'b0;
+      end
+      if (read_second) begin
+        banked[first_read+1'b1] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    announced     <= next_valid && !clear;
+    announced_seq <= next_seq;
+  end
+
+  // Pointers and map
+  release_follows :
+  assert property (release_seq == expected);
+
+  read_ahead_follows :
+  assert property (seq_t'(read_seq - release_seq) == seq_t'(occupied) && return_count != 2'd3);
+
+  written_is_held :
+  assert property (delivered == (present | in_flight));
+
+  present_ahead :
+  assert property ((present & in_flight) == '0);
+
+  present_ready :
+  assert property ((present & ~ready_map) == '0);
+
+  // Marks of the announced arrival
+  stored_follows :
+  assert property (!$past(clear) |-> stored == present[announced_index]);
+
+  follow_follows :
+  assert property (!$past(
+      clear
+  ) |-> follow_q == (announced && announced_seq == read_seq && !present[announced_index] &&
+                     present[announced_index+1'b1]));
+
+  park_follows :
+  assert property (!$past(
+      clear
+  ) |-> park_q == ({2{announced && !announced_direct}} & {announced_seq[0], !announced_seq[0]}));
+
+  announced_awake :
+  assert property (announced && !announced_direct |-> !bank_sleep[bank_of(announced_index)]);
+
+  // Skid entries, banks and read returns
+  for (genvar entry = 0; entry < SKIDS; entry++) begin : g_skid_data
+    skid_payload_matches :
+    assert property (skid_valid[entry] |-> skid_payload[entry] == copy[skid_index[entry]]);
+  end
+
+  bank_holds_present :
+  assert property ((present & ~in_skid & ~banked) == '0);
+
+  return_order :
+  assert property (return_count != '0 |-> return_first == first_return[0]);
+
+  return_payload_matches :
+  assert property (return_count != '0 |-> half_data[return_first] == copy[first_return]);
+
+  second_payload_matches :
+  assert property (return_count == 2'd2 |-> half_data[!return_first] == copy[second_return]);
+
+  // Each stalled cycle either takes an arrival into the half of R or moves
+  // the release read one step on
+  logic [INDEX_BITS:0] free_slots;
+  logic [         2:0] steps_left;
+
+  always_comb begin
+    free_slots = '0;
+    for (int j = 0; j < DEPTH / 2; j++) begin
+      free_slots = free_slots + (INDEX_BITS + 1)'(!delivered[2*j+32'(release_seq[0])]);
+    end
+    if (return_count != '0) begin
+      steps_left = 3'd1;
+    end else if (in_skid[expected_index]) begin
+      steps_left = 3'd2;
+    end else begin
+      steps_left = 3'd2 + 3'(blocked[release_seq[0]]) + 3'(!ready_map[expected_index]);
+    end
+  end
+
+  stall_bounded :
+  assert property (delivered[expected_index] && !valid |->
+                   32'(stall) + 32'(steps_left) + 32'(free_slots) <= PROGRESS_CYCLES - 2);
+
+  // A run keeps its next flit in the output queue or on its way back
+  run_written :
+  assert property (run_active |-> (run_held & ~delivered) == '0);
+
+  run_next_queued :
+  assert property (run_active && run_held[index_t'(expected_index+1'b1)] |-> 32'(occupied) >= 2);
+
 endmodule
 
 bind jj_reorder_buf jj_reorder_buf_chk #(
@@ -314,12 +487,20 @@ bind jj_reorder_buf jj_reorder_buf_chk #(
     .wr_valid    (store.wr_valid),
     .wr_seq      (store.wr_seq),
     .wr_payload  (store.wr_payload),
+    .next_valid  (store.next_valid),
+    .next_seq    (store.next_seq),
+    .stored      (stored_q),
     .release_seq (release_seq),
     .read_seq    (read_seq),
     .ack         (status.ack),
     .occupied    (occupied),
+    .queue_count (queue_count),
+    .return_count(return_count),
+    .return_first(return_first),
+    .half_data   (half_data),
     .skid_valid  (skid_valid),
     .skid_index  (skid_index),
+    .skid_payload(skid_payload),
     .drain       (drain),
     .write_direct(write_direct),
     .to_skid     (to_skid),
