@@ -257,11 +257,11 @@ hunt_register_race         Counter clears by CNT_CLEAR and by writes, and W1C cl
                            race is bounded, not pinned
 hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written, long runs
                            random times under bursts of traffic with errors and RX       an expected
-                           backpressure, at LANES 16 (long runs at 16, 8 and 4).         failure
-                           Delivery, counters, credits, widths and interrupts, no link-
-                           down, and RETRAINS at most the requests plus the CRC-failure
-                           bursts. The known early WIDTH_REQ of a widening after a wake
-                           is logged, not failed
+                           backpressure, for 8,000 cycles at LANES 16, 8 and 4 (seeds    failure
+                           1, 2 and 3), with long runs of 30,000 cycles at each width.
+                           Delivery, counters, credits, widths and interrupts, the
+                           width and idle monitors, no link-down, and RETRAINS at most
+                           the requests plus the CRC-failure bursts
 hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ lost,   Written
                            a returning or an active lane down between WIDTH_REQ and the
                            grant, or a returning lane down after the switch. Narrowings

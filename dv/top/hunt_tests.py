@@ -10,7 +10,7 @@ import cocotb
 
 from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
 from jj_link_model import COUNTDOWN_START, decode_msg
-from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, LinkEnv
+from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, STATE_NAMES, LinkEnv
 from link_power import (CMD_CNT_CLEAR, CMD_RETRAIN_REQ, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_RETRAIN, INT_WIDTH_CHANGE,
                         STATE_SLEEP, PowerEnv, power_link_up)
 from link_tests import check_acknowledged, link_up, record_retries
@@ -156,6 +156,67 @@ def check_irq(log, irq, clears, margin=3):
 
 
 # ============================================================================
+# Port and wire trace for the report of a failed run
+# ============================================================================
+
+TRACE_PORTS = ("phy_tx_lane_en", "phy_rx_lane_en", "phy_wake_req")
+TRACE_FLITS = 40
+TRACE_CYCLES = 4000
+
+
+class LinkTrace:
+    """Lane enables and wake requests of both ends, sampled every cycle,
+    and the wire flits of both directions, printed when a run fails."""
+
+    def __init__(self, env):
+        self.env = env
+        self.changes = []
+        self.last = {}
+        env.sample(self._watch)
+
+    def _watch(self, cycle):
+        for name in "ab":
+            for port in TRACE_PORTS:
+                value = int(self.env.ends[name].sig[port].value)
+                if self.last.get((name, port)) != value:
+                    self.last[(name, port)] = value
+                    self.changes.append((cycle, name, port, value))
+
+    async def dump(self):
+        env = self.env
+        log = env.dut._log
+        log.info("trace at cycle %d", env.cycle)
+        for name in "ab":
+            end = env.ends[name]
+            status = await end.read("LINK_STATUS")
+            tx_seq = await end.read("TX_SEQ")
+            rx_seq = await end.read("RX_SEQ")
+            interrupts = await end.read("INT_STATUS")
+            held = [await end.read("CREDIT_HELD0", 4 * cls) for cls in range(env.classes)]
+            log.info("end %s: %s, TX_WIDTH code %d, RX_WIDTH code %d, WIDTH_BUSY %d, N %d, U %d, ACK %d, H %d, "
+                     "INT_STATUS %#06x, CREDIT_HELD %s, tx_credits %s", name, STATE_NAMES[status & 7],
+                     (status >> 4) & 7, (status >> 8) & 7, (status >> 17) & 1, tx_seq & 0x3FF, (tx_seq >> 16) & 0x3FF,
+                     rx_seq & 0x3FF, (rx_seq >> 16) & 0x3FF, interrupts, held, end.available())
+            log.info("end %s counters: %s", name, await end.counters())
+        for name in "ab":
+            tap = env.directions[name].tap
+            for run in tap.trainings[-6:]:
+                log.info("%s training from cycle %d to %s, LIVE %d, %d sequences, ALIGNED from %s", name,
+                         run["cycle"], run["end"], run["live"], len(run["sequences"]), run["aligned_at"])
+            for record in tap.flits[-TRACE_FLITS:]:
+                kind, fields = decode_msg(record.flit & 0x7FF)
+                lost = record.corrupted and record.outcome.crc_fail
+                log.info("%s wire flit %d cycles %d-%d x%d %s SEQ %d ACK %d %s %s%s", name, record.index,
+                         record.first_cycle, record.last_cycle, record.width, "data" if record.data else "null",
+                         record.seq, record.header["ack"], kind, fields, " lost" if lost else "")
+        for cycle, name, port, value in self.changes:
+            if cycle >= env.cycle - TRACE_CYCLES:
+                log.info("cycle %d: end %s %s %#x", cycle, name, port, value)
+        for entry in env.idle.log[-20:]:
+            log.info("idle message %s", entry)
+
+
+# ============================================================================
 # Register races in the running link
 # ============================================================================
 
@@ -294,33 +355,24 @@ async def hunt_register_race(dut):
 # Errors of the storm: rare bursts beyond correction and correctable symbols
 STORM_ERRORS = dict(burst_prob=0.002, burst_bits=40, symbol_prob=0.02)
 
-# A widening right after a wake sends its first WIDTH_REQ early, which the
-# README lists as a known issue. The storm logs that finding and goes on, so
-# that it can reach the other checks.
-KNOWN_WIDENING = "first WIDTH_REQ for"
-
-
-class StormEnv(PowerEnv):
-    def __init__(self, dut, **kwargs):
-        super().__init__(dut, **kwargs)
-        self.known = []
-
-    def check(self):
-        for monitor in self.widths.values():
-            for text in list(monitor.errors):
-                if KNOWN_WIDENING in text:
-                    self.known.append(text)
-                    monitor.errors.remove(text)
-        super().check()
-
 
 @cocotb.test(timeout_time=40000, timeout_unit="us")
 async def hunt_apb_storm(dut):
     """RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at random
     times under bursts of traffic with errors and RX backpressure."""
-    duration = option("JJ_CYCLES", 8000)
-    env = StormEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
+    env.trace = None
+    try:
+        await storm(env, dut)
+    except AssertionError:
+        if env.trace is not None:
+            await env.trace.dump()
+        raise
+
+
+async def storm(env, dut):
     await power_link_up(env)
+    env.trace = LinkTrace(env)
     for name in "ab":
         end = env.ends[name]
         await end.write("IDLE_TIME", 200)
@@ -330,7 +382,7 @@ async def hunt_apb_storm(dut):
         env.set_rx_ready(name, env.rng.choice([0.6, 0.9, 1.0]))
     requests = {"retrain": 0, "width": 0, "idle": 0}
     target = {name: env.lanes for name in "ab"}
-    stop = env.cycle + duration
+    stop = env.cycle + option("JJ_CYCLES", 8000)
 
     async def software(name):
         rng = env.rng
@@ -393,10 +445,7 @@ async def hunt_apb_storm(dut):
         assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down in the storm, {counters}"
         assert counters["RETRAINS"] <= requests["retrain"] + bursts, \
             f"end {name}: {counters['RETRAINS']} retrains for {requests['retrain']} requests and {bursts} bursts"
-    dut._log.info("requests %s, switches %s, known early WIDTH_REQ findings %d", requests,
-                  {name: len(env.widths[name].switches) for name in "ab"}, len(env.known))
-    for text in env.known[:5]:
-        dut._log.warning("known issue: %s", text)
+    dut._log.info("requests %s, switches %s", requests, {name: len(env.widths[name].switches) for name in "ab"})
     env.finish()
 
 

@@ -15,8 +15,8 @@ MIXED_8 = dict(lanes=8, depth_a=128, depth_b=64, classes=3)
 LANE_BUILDS = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8"), pytest.param(BUILD_4, id="4")]
 
 
-def run(testcase, build=None, **env):
-    link_build.run(testcase, **(build or DEFAULT), module="hunt_tests",
+def run(testcase, build=None, seed=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), seed=seed, module="hunt_tests",
                    extra_env={key: str(value) for key, value in env.items()})
 
 
@@ -31,6 +31,14 @@ IDLE_FAULTS = ["request_lost", "requester_drop", "responder_drop", "crc_entry"]
 
 def test_hunt_apb_storm():
     run("hunt_apb_storm")
+
+
+def test_hunt_apb_storm_8():
+    run("hunt_apb_storm", BUILD_8, seed=2)
+
+
+def test_hunt_apb_storm_4():
+    run("hunt_apb_storm", BUILD_4, seed=3)
 
 
 @pytest.mark.parametrize("fault", WIDTH_FAULTS)
