@@ -300,7 +300,9 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            errors, RX backpressure and beats cut anywhere, with loss
                            only before each link-down, abort beats, held credits,
                            LINK_DOWNS and the sender counters, at the default build and
-                           4-64-2
+                           4-64-2. A flit cut by the lane disable counts exactly once in
+                           FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ if
+                           it carried RETRY
 =========================  ============================================================  ==================
 
 Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.

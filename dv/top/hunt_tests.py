@@ -1116,13 +1116,16 @@ async def hunt_adv_retrain(dut):
 def watch_cuts(env, name):
     """Count flits of end name whose lanes stopped part way through them."""
     tap = env.directions[name].tap
+    checker = env.checkers[name]
     reset = tap.reset
-    cuts = {"data": 0, "retry": 0}
+    cuts = {"data": 0, "replay": 0, "retry": 0}
 
     def cut_reset():
         if tap.word_index and tap.words:
             header = tap.words[0][0] & 0xFFFFFFFF
-            cuts["data"] += header >> 31
+            data = header >> 31
+            cuts["data"] += data
+            cuts["replay"] += int(data and (header >> 21) & 0x3FF != checker.next_new)
             cuts["retry"] += int(decode_msg(header & 0x7FF)[0] == "RETRY")
         reset()
     tap.reset = cut_reset
@@ -1165,14 +1168,14 @@ async def hunt_link_en_toggle(dut):
     for name in "ab":
         counters = await env.ends[name].counters()
         tx = env.checkers[name].tx
-        # The specification does not say whether a data flit cut by the lane
-        # disable of LINK_EN = 0 was put on the wire, so both counts pass
+        # A flit cut by the lane disable of LINK_EN = 0 counts, because its
+        # first word slot went onto the wire
         for register, value, cut in (("FLITS_TX", tx.flits_tx, cuts[name]["data"]),
-                                     ("REPLAYED", tx.replayed, cuts[name]["data"]),
+                                     ("REPLAYED", tx.replayed, cuts[name]["replay"]),
                                      ("RETRY_REQ", tx.retry_req, cuts[name]["retry"])):
-            if not value <= counters[register] <= value + cut:
+            if counters[register] != value + cut:
                 problems.append(f"end {name}: {register} {counters[register]}, channel model expects {value} "
-                                f"and {cut} more cut by a lane disable")
+                                f"whole flits and {cut} cut by a lane disable")
         if counters["LINK_DOWNS"] != downs[name]:
             problems.append(f"end {name}: LINK_DOWNS {counters['LINK_DOWNS']}, expected {downs[name]}")
         status = await env.ends[name].read("LINK_STATUS")
@@ -1186,3 +1189,4 @@ async def hunt_link_en_toggle(dut):
                   {name: env.boards[name].delivered for name in "ab"}, cuts)
     assert not problems, "\n".join(problems)
     env.finish()
+
