@@ -1190,3 +1190,101 @@ async def hunt_link_en_toggle(dut):
     assert not problems, "\n".join(problems)
     env.finish()
 
+
+# ============================================================================
+# Release of a full reorder hold once its hole fills
+# ============================================================================
+
+# The specification gives no bound yet for the first release after the
+# filling flit, so the latency is measured and logged but not checked
+FILL_RELEASE_LATENCY = None
+LOST_SEQ = 100
+HOLD_RETRY_TIMEOUT = 600
+HOLD_GOBACK_TIMEOUT = 4000
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def hunt_reorder_release(dut):
+    """One flit lost twice at full load, so that the whole window queues
+    behind its hole, then filled by the second selective replay while new
+    flits keep arriving. The held flits must leave on the RX stream at one
+    beat per cycle with no gap, rx_tready high throughout."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[16])
+    await power_link_up(env)
+    window = min(env.depth.values())
+    receiver = env.ends["b"]
+    await receiver.write("RETRY_TIMEOUT", HOLD_RETRY_TIMEOUT)
+    await receiver.write("GOBACK_TIMEOUT", HOLD_GOBACK_TIMEOUT)
+    checker = env.checkers["a"]
+    assert checker.next_new == 0 and checker.new_count == 0, "data flits crossed before the test"
+
+    # Beats taken at end b, and the wire flits of end a with their arrival
+    taken = []
+    ready_low = []
+
+    def watch(cycle):
+        valid = int(receiver.sig["rx_tvalid"].value)
+        ready = int(receiver.sig["rx_tready"].value)
+        if valid and ready:
+            taken.append(cycle)
+        if not ready:
+            ready_low.append(cycle)
+    env.sample(watch)
+    arrivals = {}
+    fill = {}
+
+    def heard(record):
+        if not record.data or (record.corrupted and record.outcome.crc_fail):
+            return
+        arrive = record.last_cycle + env.delay
+        if record.seq == LOST_SEQ and "arrive" not in fill:
+            fill.update(arrive=arrive, index=record.index)
+        elif checker.new_count - 1 not in arrivals and record.seq == (checker.next_new - 1) % 1024:
+            arrivals[checker.new_count - 1] = arrive
+    env.directions["a"].tap.listeners.append(heard)
+
+    env.plans["a"].forced_seq[LOST_SEQ] = 2
+    env.offer("a", 800)
+    while "arrive" not in fill:
+        assert env.cycle < 20000, f"SEQ {LOST_SEQ} never filled, {checker.new_count} new flits sent"
+        await env.cycles(20)
+    while len(taken) < LOST_SEQ + window + 100:
+        assert env.cycle < fill["arrive"] + 5000, f"{len(taken)} beats taken by cycle {env.cycle}"
+        await env.cycles(20)
+    await env.drain(limit=60000)
+    await env.settle()
+    await env.check_counters()
+    await check_acknowledged(env)
+
+    # Stimulus as intended: a full hold, and arrivals during its release
+    held = [number for number, arrive in arrivals.items() if number > LOST_SEQ and arrive <= fill["arrive"]]
+    first = taken[LOST_SEQ]
+    last = taken[LOST_SEQ + len(held)]
+    later = [number for number, arrive in arrivals.items() if first <= arrive <= last]
+    assert len(held) >= window - 1, f"{len(held)} flits held behind SEQ {LOST_SEQ}, window {window}"
+    assert later, "no new flit arrived while the held flits were released"
+    assert not [cycle for cycle in ready_low if fill["arrive"] <= cycle <= last], "rx_tready low during the release"
+
+    # One beat per cycle from the filled flit to the last held one
+    gaps = [(number, taken[number] - taken[number - 1] - 1)
+            for number in range(LOST_SEQ + 1, LOST_SEQ + len(held) + 1) if taken[number] != taken[number - 1] + 1]
+    latency = first - fill["arrive"]
+    rate = len(held) / (last - first) if last > first else 0.0
+    dut._log.info("%d flits held, filled by wire flit %d arriving in cycle %d, first release after %d cycles, "
+                  "%d beats in %d cycles (%.3f per cycle), %d new flits arrived meanwhile, gaps %s",
+                  len(held), fill["index"], fill["arrive"], latency, len(held) + 1, last - first + 1, rate,
+                  len(later), gaps[:10])
+    problems = []
+    if gaps:
+        problems.append(f"{len(gaps)} gaps in the release of {len(held)} held flits, {sum(gap for _, gap in gaps)} "
+                        f"idle cycles, first (flit number, cycles) {gaps[:5]}")
+    if FILL_RELEASE_LATENCY is None:
+        dut._log.warning("no specified figure for the first release, %d cycles measured", latency)
+    else:
+        off = [(number, taken[number] - fill["arrive"]) for number in range(LOST_SEQ, LOST_SEQ + len(held) + 1)
+               if taken[number] != fill["arrive"] + FILL_RELEASE_LATENCY + number - LOST_SEQ]
+        if off:
+            problems.append(f"{len(off)} beats not presented {FILL_RELEASE_LATENCY} cycles plus one per flit after "
+                            f"the filling flit, first (flit number, cycles) {off[:5]}")
+    assert not problems, "\n".join(problems)
+    env.finish()

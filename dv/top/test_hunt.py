@@ -79,6 +79,12 @@ def test_hunt_link_en_toggle(build):
     run("hunt_link_en_toggle", build)
 
 
+@pytest.mark.xfail(strict=False, reason="the first held flit leaves three cycles after the filling flit, so the "
+                   "filling flit and the 255 held ones take 258 cycles")
+def test_hunt_reorder_release():
+    run("hunt_reorder_release")
+
+
 # ============================================================================
 # Longer runs and the narrower builds
 # ============================================================================
