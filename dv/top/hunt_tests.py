@@ -160,8 +160,8 @@ def check_irq(log, irq, clears, margin=3):
 # ============================================================================
 
 TRACE_PORTS = ("phy_tx_lane_en", "phy_rx_lane_en", "phy_wake_req")
-TRACE_FLITS = 40
-TRACE_CYCLES = 4000
+TRACE_FLITS = option("JJ_TRACE_FLITS", 40)
+TRACE_CYCLES = option("JJ_TRACE_CYCLES", 50000)
 
 
 class LinkTrace:
@@ -197,13 +197,18 @@ class LinkTrace:
                      "INT_STATUS %#06x, CREDIT_HELD %s, tx_credits %s", name, STATE_NAMES[status & 7],
                      (status >> 4) & 7, (status >> 8) & 7, (status >> 17) & 1, tx_seq & 0x3FF, (tx_seq >> 16) & 0x3FF,
                      rx_seq & 0x3FF, (rx_seq >> 16) & 0x3FF, interrupts, held, end.available())
-            log.info("end %s counters: %s", name, await end.counters())
+            log.info("end %s counters: %s, DROPPED %d, LANE_FAULT %#x", name, await end.counters(),
+                     await counter(end, "DROPPED"), await end.read("LINK_STATUS", 0x20))
         for name in "ab":
             tap = env.directions[name].tap
-            for run in tap.trainings[-6:]:
+            for run in [run for run in tap.trainings if run["cycle"] >= env.cycle - TRACE_CYCLES]:
                 log.info("%s training from cycle %d to %s, LIVE %d, %d sequences, ALIGNED from %s", name,
                          run["cycle"], run["end"], run["live"], len(run["sequences"]), run["aligned_at"])
-            for record in tap.flits[-TRACE_FLITS:]:
+            # Control messages of the whole window, then every flit at the end
+            recent = tap.flits[-TRACE_FLITS:]
+            window = [record for record in tap.flits[:-TRACE_FLITS] if record.first_cycle >= env.cycle - TRACE_CYCLES
+                      and decode_msg(record.flit & 0x7FF)[0] not in ("CREDIT", "RETRY")]
+            for record in window + recent:
                 kind, fields = decode_msg(record.flit & 0x7FF)
                 lost = record.corrupted and record.outcome.crc_fail
                 log.info("%s wire flit %d cycles %d-%d x%d %s SEQ %d ACK %d %s %s%s", name, record.index,
@@ -412,11 +417,17 @@ async def storm(env, dut):
                 if rng.random() < 0.7:
                     env.offer(name, rng.randint(1, 40))
             await env.cycles(rng.choice([50, 200, 800, 2000]))
-            env.check()
 
+    # Checks run here rather than in a task, so that a failure reaches the trace
     tasks = [cocotb.start_soon(software(name)) for name in "ab"] + [cocotb.start_soon(traffic())]
-    for task in tasks:
-        await task
+    while not all(task.done() for task in tasks):
+        await env.cycles(50)
+        try:
+            env.check()
+        except AssertionError:
+            for task in tasks:
+                task.cancel()
+            raise
 
     # Quiet ends: no idle, the last targets, every packet delivered
     for name in "ab":
