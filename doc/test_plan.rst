@@ -303,13 +303,12 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2. A flit cut by the lane disable counts exactly once in
                            FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ if
                            it carried RETRY
-hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written
+hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written, an
                            lost at full load, so that 255 flits wait behind the hole,
                            then filled by the second selective replay while new flits
-                           keep arriving. With rx_tready high, the filled flit and the
-                           held ones leave in consecutive cycles, and the cycles from
-                           the filling flit's last word on phy_rx_valid to its beat are
-                           reported
+                           keep arriving. With rx_tready high, the filling flit's beat   expected failure
+                           is presented 14 cycles after its last word on phy_rx_valid
+                           and the held ones follow in consecutive cycles
 =========================  ============================================================  ==================
 
 Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.

@@ -1206,9 +1206,8 @@ async def hunt_link_en_toggle(dut):
 # Release of a full reorder hold once its hole fills
 # ============================================================================
 
-# The specification gives no bound yet for the first release after the
-# filling flit, so the latency is measured and logged but not checked
-FILL_RELEASE_LATENCY = None
+# Cycles from the filling flit's last word on phy_rx_valid to its beat (section 7.3)
+FILL_RELEASE_LATENCY = 14
 LOST_SEQ = 100
 HOLD_RETRY_TIMEOUT = 600
 HOLD_GOBACK_TIMEOUT = 4000
@@ -1218,8 +1217,9 @@ HOLD_GOBACK_TIMEOUT = 4000
 async def hunt_reorder_release(dut):
     """One flit lost twice at full load, so that the whole window queues
     behind its hole, then filled by the second selective replay while new
-    flits keep arriving. The held flits must leave on the RX stream at one
-    beat per cycle with no gap, rx_tready high throughout."""
+    flits keep arriving. With rx_tready high throughout, the filling flit
+    and the held ones must leave on the RX stream in consecutive cycles,
+    the first a fixed latency after the filling flit arrives."""
     env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[16])
     await power_link_up(env)
     window = min(env.depth.values())
@@ -1280,7 +1280,7 @@ async def hunt_reorder_release(dut):
     gaps = [(number, taken[number] - taken[number - 1] - 1)
             for number in range(LOST_SEQ + 1, LOST_SEQ + len(held) + 1) if taken[number] != taken[number - 1] + 1]
     latency = first - fill["arrive"]
-    rate = len(held) / (last - first) if last > first else 0.0
+    rate = (len(held) + 1) / (last - first + 1)
     dut._log.info("%d flits held, filled by wire flit %d arriving in cycle %d, first release after %d cycles, "
                   "%d beats in %d cycles (%.3f per cycle), %d new flits arrived meanwhile, gaps %s",
                   len(held), fill["index"], fill["arrive"], latency, len(held) + 1, last - first + 1, rate,
@@ -1289,13 +1289,10 @@ async def hunt_reorder_release(dut):
     if gaps:
         problems.append(f"{len(gaps)} gaps in the release of {len(held)} held flits, {sum(gap for _, gap in gaps)} "
                         f"idle cycles, first (flit number, cycles) {gaps[:5]}")
-    if FILL_RELEASE_LATENCY is None:
-        dut._log.warning("no specified figure for the first release, %d cycles measured", latency)
-    else:
-        off = [(number, taken[number] - fill["arrive"]) for number in range(LOST_SEQ, LOST_SEQ + len(held) + 1)
-               if taken[number] != fill["arrive"] + FILL_RELEASE_LATENCY + number - LOST_SEQ]
-        if off:
-            problems.append(f"{len(off)} beats not presented {FILL_RELEASE_LATENCY} cycles plus one per flit after "
-                            f"the filling flit, first (flit number, cycles) {off[:5]}")
+    off = [(number, taken[number] - fill["arrive"]) for number in range(LOST_SEQ, LOST_SEQ + len(held) + 1)
+           if taken[number] != fill["arrive"] + FILL_RELEASE_LATENCY + number - LOST_SEQ]
+    if off:
+        problems.append(f"{len(off)} beats not presented {FILL_RELEASE_LATENCY} cycles plus one per flit after the "
+                        f"filling flit's last word, first (flit number, cycles) {off[:5]}")
     assert not problems, "\n".join(problems)
     env.finish()
