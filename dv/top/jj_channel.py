@@ -259,6 +259,8 @@ class WireFlit:
     arrive_cycle: int = -1
     switch: bool = False
     first_strobe: int = -1
+    enabled_at: list = None
+    trained_at: list = None
 
     @property
     def header(self):
@@ -429,6 +431,7 @@ class WireTap:
         self.words = []
         self.first_cycle = 0
         self.first_strobe = 0
+        self.first_lanes = ([None] * lanes, [None] * lanes)
         self.flit_error = 0
         self.flits = []
         self.training = {}
@@ -565,6 +568,7 @@ class WireTap:
         if self.word_index == 0:
             self.first_cycle = cycle
             self.first_strobe = self.strobes
+            self.first_lanes = (list(self.enabled_at), list(self.trained_at))
             self.flit_error = self._choose_error(plain[0] & 0xFFFFFFFF)
             self.flit_dropped = False
         if self.silent or any(lane in dark for lane in range(width)):
@@ -595,8 +599,11 @@ class WireTap:
             self.words = []
             self.word_index = 0
             return
+        # Lane marks as they stood at the first word slot, because a retrain
+        # can disable returning lanes before the flit ends
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error,
-                          first_strobe=self.first_strobe)
+                          first_strobe=self.first_strobe, enabled_at=self.first_lanes[0],
+                          trained_at=self.first_lanes[1])
         self._follow_width(record)
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)

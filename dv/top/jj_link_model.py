@@ -1046,23 +1046,26 @@ class WidthMonitor:
             return
         returning = range(old, new)
 
+        enabled_at = record.enabled_at if record.enabled_at is not None else self.tap.enabled_at
+        trained_at = record.trained_at if record.trained_at is not None else self.tap.trained_at
+
         # Repeats are free, even one stamped after an abandon has disabled
         # the lanes, but a change started again re-enables them and its
         # first WIDTH_REQ is checked afresh
         if self.widening is not None and self.widening[0] == code:
             since = self.widening[1]
-            if all(self.tap.enabled_at[lane] is None or self.tap.enabled_at[lane] < since for lane in returning):
+            if all(enabled_at[lane] is None or enabled_at[lane] < since for lane in returning):
                 return
         self.widening = (code, record.first_strobe)
 
         # The header sits in the first word slot of the flit, so the slot
         # with RESEED = 1 must come before it
         for lane in returning:
-            trained = self.tap.trained_at[lane]
+            trained = trained_at[lane]
             if trained is None or trained >= record.first_strobe:
                 self.error(f"wire flit {record.index}: first WIDTH_REQ for x{new} before lane {lane} "
                            f"sent a complete training sequence (flit at word slot {record.first_strobe}, "
-                           f"lane enabled at {self.tap.enabled_at[lane]}, sequence ended at {trained})")
+                           f"lane enabled at {enabled_at[lane]}, sequence ended at {trained})")
                 return
 
 

@@ -443,6 +443,26 @@ def test_width_monitor_request_before_training():
     assert any("first WIDTH_REQ for x16 before lane 8" in text for text in monitor.errors), monitor.errors
 
 
+def test_width_monitor_lanes_stop_inside_request():
+    lanes = 16
+    sender = SwitchingSender(lanes, 16)
+    sender.width = 8
+    tap = WireTap(lanes, random.Random(1))
+    monitor = WidthMonitor("a->b", tap)
+    tap.listeners.append(monitor.flit)
+    requests = []
+    tap.listeners.append(lambda record: requests.append(record) if (record.flit >> 5) & 0x3F == 2 else None)
+    lane_en = (1 << lanes) - 1
+    for _ in range(3000):
+        if tap.word_index == 1 and (tap.words[0][0] >> 5) & 0x3F == 2:
+            lane_en = 0xFF
+        tap.strobe(0, sender.step(), lane_en)
+        if requests:
+            break
+    assert requests and lane_en == 0xFF, "the returning lanes never stopped inside the WIDTH_REQ flit"
+    assert not monitor.errors, monitor.errors
+
+
 # ============================================================================
 # Idle handshake rules on recorded wire flits
 # ============================================================================
