@@ -159,9 +159,10 @@ def check_irq(log, irq, clears, margin=3):
 # Port and wire trace for the report of a failed run
 # ============================================================================
 
-TRACE_PORTS = ("phy_tx_lane_en", "phy_rx_lane_en", "phy_wake_req")
+TRACE_PORTS = ("phy_tx_lane_en", "phy_rx_lane_en", "phy_rx_lane_up", "phy_wake_req")
 TRACE_FLITS = option("JJ_TRACE_FLITS", 40)
 TRACE_CYCLES = option("JJ_TRACE_CYCLES", 50000)
+TRACE_POLL = option("JJ_TRACE_POLL", 0)
 
 
 class LinkTrace:
@@ -173,6 +174,21 @@ class LinkTrace:
         self.changes = []
         self.last = {}
         env.sample(self._watch)
+
+        # DROPPED polled over APB, which moves the register accesses of the
+        # run, so only on request
+        if TRACE_POLL:
+            cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        seen = {}
+        while True:
+            await self.env.cycles(TRACE_POLL)
+            for name in "ab":
+                value = await counter(self.env.ends[name], "DROPPED")
+                if seen.get(name) != value:
+                    seen[name] = value
+                    self.changes.append((self.env.cycle, name, "DROPPED", value))
 
     def _watch(self, cycle):
         for name in "ab":
