@@ -262,6 +262,12 @@ hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both end
                            Delivery, counters, credits, widths and interrupts, the
                            width and idle monitors, no link-down, and RETRAINS at most
                            the requests plus the CRC-failure bursts
+hunt_retrain_far_switch    End b narrows to half of LANES under full load both ways,     Written, an
+                           and end a is told to retrain at four countdown values of b,   expected failure
+                           so that a is in RETRAIN when b's switch flit and the flits
+                           after it arrive, ahead of b's training words. DROPPED at a
+                           stays 0 and the counters match the channel model, at LANES
+                           16, 8 and 4
 hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ lost,   Written
                            a returning or an active lane down between WIDTH_REQ and the
                            grant, or a returning lane down after the switch. Narrowings

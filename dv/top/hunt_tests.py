@@ -477,6 +477,73 @@ async def storm(env, dut):
 
 
 # ============================================================================
+# Retrain of a receiver while the far end narrows
+# ============================================================================
+
+# Countdown values of end b at x8 at which end a is told to retrain, chosen
+# so that a enters RETRAIN before b's switch flit reaches it and its RETRAIN
+# message reaches b only after that switch flit. They scale with the flit time.
+RETRAIN_COUNTS = (10, 8, 6, 4)
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_retrain_far_switch(dut):
+    """End a retrains on RETRAIN_REQ while end b narrows under load, so that
+    b's switch flit and the flits after it reach a in RETRAIN before b's
+    training words. a has placed the switch from b's countdown headers, so it
+    must receive those flits at the new width (sections 2.6 and 8.4), with
+    DROPPED 0 and the counters of the channel model."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[4, 8, 16, 32])
+    await power_link_up(env)
+    narrow = env.lanes // 2
+    feeder = cocotb.start_soon(keep_busy(env))
+    wake = {"rise": None}
+
+    def watch(cycle):
+        if wake["rise"] is None and int(env.ends["a"].sig["phy_wake_req"].value):
+            wake["rise"] = cycle
+    env.sample(watch)
+    problems = []
+    for count in [max(2, count * env.lanes // 8) for count in RETRAIN_COUNTS]:
+        armed = {"cycle": None}
+
+        def hook(record, kind, fields):
+            if kind == "WIDTH_SWITCH" and fields["arg"] == count and armed["cycle"] is None:
+                armed["cycle"] = env.cycle
+        env.hooks["b"].append(hook)
+        wake["rise"] = None
+        switches = len(env.widths["b"].switches)
+        dropped = await counter(env.ends["a"], "DROPPED")
+        await env.set_ctrl("b", width=narrow)
+        while armed["cycle"] is None:
+            assert env.cycle < 200000, "no countdown from end b"
+            await env.cycles(1)
+        env.hooks["b"].remove(hook)
+        await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+        await env.cycles(100)
+        await env.wait_states((STATE_ACTIVE,), limit=8000)
+        assert len(env.widths["b"].switches) > switches, f"countdown {count}: no switch flit from end b"
+        switch = env.directions["b"].tap.switches[-1]
+        arrive = switch["cycle"] + env.delay
+        now = await counter(env.ends["a"], "DROPPED")
+        dut._log.info("countdown %d: a raised phy_wake_req in cycle %s, b's switch flit reached a in cycle %d, "
+                      "DROPPED at a rose by %d", count, wake["rise"], arrive, now - dropped)
+        if now != dropped:
+            problems.append(f"countdown {count}: DROPPED at a rose by {now - dropped} with a in RETRAIN from cycle "
+                            f"{wake['rise']} and b's switch flit at a in cycle {arrive}")
+        await env.set_ctrl("b", width=env.lanes)
+        await env.wait_width("b", env.lanes, limit=8000)
+    feeder.cancel()
+    await env.drain(limit=100000, quiet=8000)
+    await env.settle()
+    await env.wait_quiet()
+    assert not problems, "\n".join(problems)
+    await env.check_counters()
+    await check_acknowledged(env)
+    env.finish()
+
+
+# ============================================================================
 # Faults while a width change is in progress
 # ============================================================================
 

@@ -41,6 +41,13 @@ def test_hunt_apb_storm_4():
     run("hunt_apb_storm", BUILD_4, seed=3)
 
 
+@pytest.mark.xfail(strict=False, reason="an end that enters RETRAIN before the far end's switch flit reaches it "
+                   "drops the flits from that switch flit to the far training words and counts them in DROPPED")
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_retrain_far_switch(build):
+    run("hunt_retrain_far_switch", build)
+
+
 @pytest.mark.parametrize("fault", WIDTH_FAULTS)
 def test_hunt_width_fault(fault):
     run("hunt_width_fault", JJ_FAULT=fault)
