@@ -544,6 +544,75 @@ async def hunt_retrain_far_switch(dut):
 
 
 # ============================================================================
+# Second retrain requested as the first completes
+# ============================================================================
+
+# Cycles from the measured end of a's retrain at which the second RETRAIN_REQ
+# write is started, so that it takes effect around a's completion while b
+# still trains. b asks for the first retrain, and a, which joins it, counts
+# fewer sequences and completes first.
+SECOND_RETRAIN_OFFSETS = (-24, -18, -14, -10, -6, -2, 2)
+RETRAIN_SETTLE = 3000
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_retrain_on_completion(dut):
+    """RETRAIN_REQ at end b, then a second one at end a written as a's
+    retrain completes while b still trains. The ends must come back to
+    ACTIVE with one retrain more at most (sections 5.5 and 10.2), and must
+    not go on retraining each other."""
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
+    await power_link_up(env)
+    feeder = cocotb.start_soon(keep_busy(env, backlog=20))
+    edges = {"rise": None, "fall": None}
+
+    def watch(cycle):
+        level = int(env.ends["a"].sig["phy_wake_req"].value)
+        if level and edges["rise"] is None:
+            edges["rise"] = cycle
+        elif not level and edges["rise"] is not None and edges["fall"] is None:
+            edges["fall"] = cycle
+    env.sample(watch)
+
+    async def retrain_once():
+        edges.update(rise=None, fall=None)
+        await env.ends["b"].write("CMD", CMD_RETRAIN_REQ)
+        while edges["rise"] is None:
+            assert env.cycle < 400000, "end a never raised phy_wake_req"
+            await env.cycles(1)
+        return edges["rise"]
+
+    # Length of one retrain at end a
+    start = await retrain_once()
+    await env.wait_states((STATE_ACTIVE,), limit=8000)
+    length = edges["fall"] - start
+    problems = []
+    for offset in SECOND_RETRAIN_OFFSETS:
+        before = (await env.ends["a"].counters())["RETRAINS"]
+        start = await retrain_once()
+        await env.cycles(start + length + offset - env.cycle)
+        second = env.cycle
+        await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+        await env.cycles(RETRAIN_SETTLE)
+        after = (await env.ends["a"].counters())["RETRAINS"]
+        dut._log.info("offset %d: second RETRAIN_REQ written from cycle %d, first retrain from cycle %d, %d retrains "
+                      "at end a", offset, second, start, after - before)
+        if after - before > 2:
+            problems.append(f"offset {offset}: {after - before} retrains at end a within {RETRAIN_SETTLE} cycles of "
+                            f"the second RETRAIN_REQ (written from cycle {second})")
+            break
+        await env.wait_states((STATE_ACTIVE,), limit=8000)
+    feeder.cancel()
+    assert not problems, "\n".join(problems)
+    await env.drain(limit=100000, quiet=8000)
+    await env.settle()
+    await env.wait_quiet()
+    await env.check_counters()
+    await check_acknowledged(env)
+    env.finish()
+
+
+# ============================================================================
 # Faults while a width change is in progress
 # ============================================================================
 

@@ -48,6 +48,13 @@ def test_hunt_retrain_far_switch(build):
     run("hunt_retrain_far_switch", build)
 
 
+@pytest.mark.xfail(strict=False, reason="each end takes the flits that the other sends between its two trainings as "
+                   "its first flit and retrains on the training words after them, so the ends retrain each other")
+@pytest.mark.parametrize("build", LANE_BUILDS)
+def test_hunt_retrain_on_completion(build):
+    run("hunt_retrain_on_completion", build)
+
+
 @pytest.mark.parametrize("fault", WIDTH_FAULTS)
 def test_hunt_width_fault(fault):
     run("hunt_width_fault", JJ_FAULT=fault)
