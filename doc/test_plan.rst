@@ -268,7 +268,7 @@ hunt_retrain_far_switch    End b narrows to half of LANES under full load both w
                            after it arrive, ahead of b's training words. DROPPED at a
                            stays 0 and the counters match the channel model, at LANES
                            16, 8 and 4
-hunt_retrain_on_completion RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written, an
+hunt_second_retrain        RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written, an
                            a written at seven offsets around the end of a's retrain,     expected failure
                            while b, which asked first and counts more sequences, still
                            trains. At most one more retrain at a within 3,000 cycles,
@@ -312,9 +312,9 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            errors, RX backpressure and beats cut anywhere, with loss
                            only before each link-down, abort beats, held credits,
                            LINK_DOWNS and the sender counters, at the default build and
-                           4-64-2. A flit cut by the lane disable counts exactly once in
-                           FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ if
-                           it carried RETRY
+                           4-64-2. A flit cut by the lane disable counts exactly once
+                           in FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ
+                           if it carried RETRY
 hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written, an
                            lost at full load, so that 255 flits wait behind the hole,
                            then filled by the second selective replay while new flits

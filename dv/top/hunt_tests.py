@@ -556,7 +556,7 @@ RETRAIN_SETTLE = 3000
 
 
 @cocotb.test(timeout_time=30000, timeout_unit="us")
-async def hunt_retrain_on_completion(dut):
+async def hunt_second_retrain(dut):
     """RETRAIN_REQ at end b, then a second one at end a written as a's
     retrain completes while b still trains. The ends must come back to
     ACTIVE with one retrain more at most (sections 5.5 and 10.2), and must

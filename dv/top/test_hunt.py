@@ -51,8 +51,8 @@ def test_hunt_retrain_far_switch(build):
 @pytest.mark.xfail(strict=False, reason="each end takes the flits that the other sends between its two trainings as "
                    "its first flit and retrains on the training words after them, so the ends retrain each other")
 @pytest.mark.parametrize("build", LANE_BUILDS)
-def test_hunt_retrain_on_completion(build):
-    run("hunt_retrain_on_completion", build)
+def test_hunt_second_retrain(build):
+    run("hunt_second_retrain", build)
 
 
 @pytest.mark.parametrize("fault", WIDTH_FAULTS)
