@@ -293,13 +293,13 @@ hunt_retrain_far_switch    End b narrows to half of LANES under full load both w
                            so that a is in RETRAIN when b's switch flit and the flits
                            after it arrive, ahead of b's training words. DROPPED at a
                            stays 0 and the counters match the channel model, at LANES
-                           16, 8 and 4
+                           16, with long runs at 8 and 4
 hunt_second_retrain        RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written, an
                            a written at seven offsets around the end of a's retrain,     expected failure
                            while b, which asked first and counts more sequences, still
                            trains. At most one more retrain at a within 3,000 cycles,
-                           both ends ACTIVE, delivery and counters, at LANES 16, 8 and
-                           4
+                           both ends ACTIVE, delivery and counters, at LANES 16, with
+                           long runs at 8 and 4
 hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ lost,   Written
                            a returning or an active lane down between WIDTH_REQ and the
                            grant, or a returning lane down after the switch. Narrowings

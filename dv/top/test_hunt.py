@@ -13,6 +13,8 @@ MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
 SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
 MIXED_8 = dict(lanes=8, depth_a=128, depth_b=64, classes=3)
 LANE_BUILDS = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8"), pytest.param(BUILD_4, id="4")]
+NARROW_LONG = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8", marks=pytest.mark.long),
+               pytest.param(BUILD_4, id="4", marks=pytest.mark.long)]
 
 
 def run(testcase, build=None, seed=None, **env):
@@ -43,14 +45,14 @@ def test_hunt_apb_storm_4():
 
 @pytest.mark.xfail(strict=False, reason="an end that enters RETRAIN before the far end's switch flit reaches it "
                    "drops the flits from that switch flit to the far training words and counts them in DROPPED")
-@pytest.mark.parametrize("build", LANE_BUILDS)
+@pytest.mark.parametrize("build", NARROW_LONG)
 def test_hunt_retrain_far_switch(build):
     run("hunt_retrain_far_switch", build)
 
 
 @pytest.mark.xfail(strict=False, reason="each end takes the flits that the other sends between its two trainings as "
                    "its first flit and retrains on the training words after them, so the ends retrain each other")
-@pytest.mark.parametrize("build", LANE_BUILDS)
+@pytest.mark.parametrize("build", NARROW_LONG)
 def test_hunt_second_retrain(build):
     run("hunt_second_retrain", build)
 
