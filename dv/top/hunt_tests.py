@@ -166,8 +166,9 @@ TRACE_POLL = option("JJ_TRACE_POLL", 0)
 
 
 class LinkTrace:
-    """Lane enables and wake requests of both ends, sampled every cycle,
-    and the wire flits of both directions, printed when a run fails."""
+    """Lane enables, lane locks and wake requests of both ends, sampled
+    every cycle, and the wire flits of both directions, printed when a run
+    fails."""
 
     def __init__(self, env):
         self.env = env
