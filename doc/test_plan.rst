@@ -374,10 +374,10 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2. A flit cut by the lane disable counts exactly once
                            in FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ
                            if it carried RETRY
-hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written, an
+hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written
                            lost at full load, so that 255 flits wait behind the hole,
                            then filled by the second selective replay while new flits
-                           keep arriving. With rx_tready high, the filling flit's beat   expected failure
+                           keep arriving. With rx_tready high, the filling flit's beat
                            is presented 14 cycles after its last word on phy_rx_valid
                            and the held ones follow in consecutive cycles
 =========================  ============================================================  ==================

@@ -95,8 +95,6 @@ def test_hunt_link_en_toggle(build):
     run("hunt_link_en_toggle", build)
 
 
-@pytest.mark.xfail(strict=False, reason="the filling flit's beat comes 13 cycles after its last word and the first "
-                   "held flit's 16, so the run has a two-cycle gap and misses the times L + 14 + k")
 def test_hunt_reorder_release():
     run("hunt_reorder_release")
 
