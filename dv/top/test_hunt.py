@@ -105,8 +105,10 @@ def test_hunt_reorder_release():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="at seed 1 a stale IDLE_ACK after a wake is followed by data (LANES 16) "
-                   "or WIDTH_REQ (LANES 8), and a retrain in a countdown sends the switch slot at the old width (LANES 4)")
+@pytest.mark.xfail(strict=False, reason="a retrain in a countdown sends the switch slot at the old width (LANES 4, "
+                   "seed 1), a receiver that retrains before the far switch flit drops the flits after it (LANES 8, "
+                   "seed 2, and LANES 4, seed 3), and a second retrain as the first completes sets the ends retraining "
+                   "each other (LANES 4, seed 5)")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)
