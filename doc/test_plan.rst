@@ -316,11 +316,23 @@ hunt_register_race         Counter clears by CNT_CLEAR and by writes, and W1C cl
                            race is bounded, not pinned
 hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written, long runs
                            random times under bursts of traffic with errors and RX       an expected
-                           backpressure, at LANES 16 (long runs at 16, 8 and 4).         failure
-                           Delivery, counters, credits, widths and interrupts, no link-
-                           down, and RETRAINS at most the requests plus the CRC-failure
-                           bursts. The known early WIDTH_REQ of a widening after a wake
-                           is logged, not failed
+                           backpressure, for 8,000 cycles at LANES 16, 8 and 4 (seeds    failure
+                           1, 2 and 3), with long runs of 30,000 cycles at each width.
+                           Delivery, counters, credits, widths and interrupts, the
+                           width and idle monitors, no link-down, and RETRAINS at most
+                           the requests plus the CRC-failure bursts
+hunt_retrain_far_switch    End b narrows to half of LANES under full load both ways,     Written, an
+                           and end a is told to retrain at four countdown values of b,   expected failure
+                           so that a is in RETRAIN when b's switch flit and the flits
+                           after it arrive, ahead of b's training words. DROPPED at a
+                           stays 0 and the counters match the channel model, at LANES
+                           16, with long runs at 8 and 4
+hunt_second_retrain        RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written, an
+                           a written at seven offsets around the end of a's retrain,     expected failure
+                           while b, which asked first and counts more sequences, still
+                           trains. At most one more retrain at a within 3,000 cycles,
+                           both ends ACTIVE, delivery and counters, at LANES 16, with
+                           long runs at 8 and 4
 hunt_width_fault           Widenings with the first two WIDTH_GRANT or WIDTH_REQ lost,   Written
                            a returning or an active lane down between WIDTH_REQ and the
                            grant, or a returning lane down after the switch. Narrowings
@@ -359,7 +371,15 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            errors, RX backpressure and beats cut anywhere, with loss
                            only before each link-down, abort beats, held credits,
                            LINK_DOWNS and the sender counters, at the default build and
-                           4-64-2
+                           4-64-2. A flit cut by the lane disable counts exactly once
+                           in FLITS_TX, in REPLAYED if it was a replay and in RETRY_REQ
+                           if it carried RETRY
+hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first replay    Written
+                           lost at full load, so that 255 flits wait behind the hole,
+                           then filled by the second selective replay while new flits
+                           keep arriving. With rx_tready high, the filling flit's beat
+                           is presented 14 cycles after its last word on phy_rx_valid
+                           and the held ones follow in consecutive cycles
 =========================  ============================================================  ==================
 
 Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.

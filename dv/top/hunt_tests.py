@@ -10,7 +10,7 @@ import cocotb
 
 from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE
 from jj_link_model import COUNTDOWN_START, decode_msg
-from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, LinkEnv
+from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, STATE_NAMES, LinkEnv
 from link_power import (CMD_CNT_CLEAR, CMD_RETRAIN_REQ, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_RETRAIN, INT_WIDTH_CHANGE,
                         STATE_SLEEP, PowerEnv, power_link_up)
 from link_tests import check_acknowledged, link_up, record_retries
@@ -156,6 +156,89 @@ def check_irq(log, irq, clears, margin=3):
 
 
 # ============================================================================
+# Port and wire trace for the report of a failed run
+# ============================================================================
+
+TRACE_PORTS = ("phy_tx_lane_en", "phy_rx_lane_en", "phy_rx_lane_up", "phy_wake_req")
+TRACE_FLITS = option("JJ_TRACE_FLITS", 40)
+TRACE_CYCLES = option("JJ_TRACE_CYCLES", 50000)
+TRACE_POLL = option("JJ_TRACE_POLL", 0)
+
+
+class LinkTrace:
+    """Lane enables, lane locks and wake requests of both ends, sampled
+    every cycle, and the wire flits of both directions, printed when a run
+    fails."""
+
+    def __init__(self, env):
+        self.env = env
+        self.changes = []
+        self.last = {}
+        env.sample(self._watch)
+
+        # DROPPED polled over APB, which moves the register accesses of the
+        # run, so only on request
+        if TRACE_POLL:
+            cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        seen = {}
+        while True:
+            await self.env.cycles(TRACE_POLL)
+            for name in "ab":
+                value = await counter(self.env.ends[name], "DROPPED")
+                if seen.get(name) != value:
+                    seen[name] = value
+                    self.changes.append((self.env.cycle, name, "DROPPED", value))
+
+    def _watch(self, cycle):
+        for name in "ab":
+            for port in TRACE_PORTS:
+                value = int(self.env.ends[name].sig[port].value)
+                if self.last.get((name, port)) != value:
+                    self.last[(name, port)] = value
+                    self.changes.append((cycle, name, port, value))
+
+    async def dump(self):
+        env = self.env
+        log = env.dut._log
+        log.info("trace at cycle %d", env.cycle)
+        for name in "ab":
+            end = env.ends[name]
+            status = await end.read("LINK_STATUS")
+            tx_seq = await end.read("TX_SEQ")
+            rx_seq = await end.read("RX_SEQ")
+            interrupts = await end.read("INT_STATUS")
+            held = [await end.read("CREDIT_HELD0", 4 * cls) for cls in range(env.classes)]
+            log.info("end %s: %s, TX_WIDTH code %d, RX_WIDTH code %d, WIDTH_BUSY %d, N %d, U %d, ACK %d, H %d, "
+                     "INT_STATUS %#06x, CREDIT_HELD %s, tx_credits %s", name, STATE_NAMES[status & 7],
+                     (status >> 4) & 7, (status >> 8) & 7, (status >> 17) & 1, tx_seq & 0x3FF, (tx_seq >> 16) & 0x3FF,
+                     rx_seq & 0x3FF, (rx_seq >> 16) & 0x3FF, interrupts, held, end.available())
+            log.info("end %s counters: %s, DROPPED %d, LANE_FAULT %#x", name, await end.counters(),
+                     await counter(end, "DROPPED"), await end.read("LINK_STATUS", 0x20))
+        for name in "ab":
+            tap = env.directions[name].tap
+            for run in [run for run in tap.trainings if run["cycle"] >= env.cycle - TRACE_CYCLES]:
+                log.info("%s training from cycle %d to %s, LIVE %d, %d sequences, ALIGNED from %s", name,
+                         run["cycle"], run["end"], run["live"], len(run["sequences"]), run["aligned_at"])
+            # Control messages of the whole window, then every flit at the end
+            recent = tap.flits[-TRACE_FLITS:]
+            window = [record for record in tap.flits[:-TRACE_FLITS] if record.first_cycle >= env.cycle - TRACE_CYCLES
+                      and decode_msg(record.flit & 0x7FF)[0] not in ("CREDIT", "RETRY")]
+            for record in window + recent:
+                kind, fields = decode_msg(record.flit & 0x7FF)
+                lost = record.corrupted and record.outcome.crc_fail
+                log.info("%s wire flit %d cycles %d-%d x%d %s SEQ %d ACK %d %s %s%s", name, record.index,
+                         record.first_cycle, record.last_cycle, record.width, "data" if record.data else "null",
+                         record.seq, record.header["ack"], kind, fields, " lost" if lost else "")
+        for cycle, name, port, value in self.changes:
+            if cycle >= env.cycle - TRACE_CYCLES:
+                log.info("cycle %d: end %s %s %#x", cycle, name, port, value)
+        for entry in env.idle.log[-20:]:
+            log.info("idle message %s", entry)
+
+
+# ============================================================================
 # Register races in the running link
 # ============================================================================
 
@@ -294,33 +377,24 @@ async def hunt_register_race(dut):
 # Errors of the storm: rare bursts beyond correction and correctable symbols
 STORM_ERRORS = dict(burst_prob=0.002, burst_bits=40, symbol_prob=0.02)
 
-# A widening right after a wake sends its first WIDTH_REQ early, which the
-# README lists as a known issue. The storm logs that finding and goes on, so
-# that it can reach the other checks.
-KNOWN_WIDENING = "first WIDTH_REQ for"
-
-
-class StormEnv(PowerEnv):
-    def __init__(self, dut, **kwargs):
-        super().__init__(dut, **kwargs)
-        self.known = []
-
-    def check(self):
-        for monitor in self.widths.values():
-            for text in list(monitor.errors):
-                if KNOWN_WIDENING in text:
-                    self.known.append(text)
-                    monitor.errors.remove(text)
-        super().check()
-
 
 @cocotb.test(timeout_time=40000, timeout_unit="us")
 async def hunt_apb_storm(dut):
     """RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at random
     times under bursts of traffic with errors and RX backpressure."""
-    duration = option("JJ_CYCLES", 8000)
-    env = StormEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 30), lengths=[4, 5, 8, 15, 16, 31, 64, 256])
+    env.trace = None
+    try:
+        await storm(env, dut)
+    except AssertionError:
+        if env.trace is not None:
+            await env.trace.dump()
+        raise
+
+
+async def storm(env, dut):
     await power_link_up(env)
+    env.trace = LinkTrace(env)
     for name in "ab":
         end = env.ends[name]
         await end.write("IDLE_TIME", 200)
@@ -330,7 +404,7 @@ async def hunt_apb_storm(dut):
         env.set_rx_ready(name, env.rng.choice([0.6, 0.9, 1.0]))
     requests = {"retrain": 0, "width": 0, "idle": 0}
     target = {name: env.lanes for name in "ab"}
-    stop = env.cycle + duration
+    stop = env.cycle + option("JJ_CYCLES", 8000)
 
     async def software(name):
         rng = env.rng
@@ -360,11 +434,17 @@ async def hunt_apb_storm(dut):
                 if rng.random() < 0.7:
                     env.offer(name, rng.randint(1, 40))
             await env.cycles(rng.choice([50, 200, 800, 2000]))
-            env.check()
 
+    # Checks run here rather than in a task, so that a failure reaches the trace
     tasks = [cocotb.start_soon(software(name)) for name in "ab"] + [cocotb.start_soon(traffic())]
-    for task in tasks:
-        await task
+    while not all(task.done() for task in tasks):
+        await env.cycles(50)
+        try:
+            env.check()
+        except AssertionError:
+            for task in tasks:
+                task.cancel()
+            raise
 
     # Quiet ends: no idle, the last targets, every packet delivered
     for name in "ab":
@@ -393,10 +473,143 @@ async def hunt_apb_storm(dut):
         assert counters["LINK_DOWNS"] == 0, f"end {name}: link-down in the storm, {counters}"
         assert counters["RETRAINS"] <= requests["retrain"] + bursts, \
             f"end {name}: {counters['RETRAINS']} retrains for {requests['retrain']} requests and {bursts} bursts"
-    dut._log.info("requests %s, switches %s, known early WIDTH_REQ findings %d", requests,
-                  {name: len(env.widths[name].switches) for name in "ab"}, len(env.known))
-    for text in env.known[:5]:
-        dut._log.warning("known issue: %s", text)
+    dut._log.info("requests %s, switches %s", requests, {name: len(env.widths[name].switches) for name in "ab"})
+    env.finish()
+
+
+# ============================================================================
+# Retrain of a receiver while the far end narrows
+# ============================================================================
+
+# Countdown values of end b at x8 at which end a is told to retrain, chosen
+# so that a enters RETRAIN before b's switch flit reaches it and its RETRAIN
+# message reaches b only after that switch flit. They scale with the flit time.
+RETRAIN_COUNTS = (10, 8, 6, 4)
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_retrain_far_switch(dut):
+    """End a retrains on RETRAIN_REQ while end b narrows under load, so that
+    b's switch flit and the flits after it reach a in RETRAIN before b's
+    training words. a has placed the switch from b's countdown headers, so it
+    must receive those flits at the new width (sections 2.6 and 8.4), with
+    DROPPED 0 and the counters of the channel model."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[4, 8, 16, 32])
+    await power_link_up(env)
+    narrow = env.lanes // 2
+    feeder = cocotb.start_soon(keep_busy(env))
+    wake = {"rise": None}
+
+    def watch(cycle):
+        if wake["rise"] is None and int(env.ends["a"].sig["phy_wake_req"].value):
+            wake["rise"] = cycle
+    env.sample(watch)
+    problems = []
+    for count in [max(2, count * env.lanes // 8) for count in RETRAIN_COUNTS]:
+        armed = {"cycle": None}
+
+        def hook(record, kind, fields):
+            if kind == "WIDTH_SWITCH" and fields["arg"] == count and armed["cycle"] is None:
+                armed["cycle"] = env.cycle
+        env.hooks["b"].append(hook)
+        wake["rise"] = None
+        switches = len(env.widths["b"].switches)
+        dropped = await counter(env.ends["a"], "DROPPED")
+        await env.set_ctrl("b", width=narrow)
+        while armed["cycle"] is None:
+            assert env.cycle < 200000, "no countdown from end b"
+            await env.cycles(1)
+        env.hooks["b"].remove(hook)
+        await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+        await env.cycles(100)
+        await env.wait_states((STATE_ACTIVE,), limit=8000)
+        assert len(env.widths["b"].switches) > switches, f"countdown {count}: no switch flit from end b"
+        switch = env.directions["b"].tap.switches[-1]
+        arrive = switch["cycle"] + env.delay
+        now = await counter(env.ends["a"], "DROPPED")
+        dut._log.info("countdown %d: a raised phy_wake_req in cycle %s, b's switch flit reached a in cycle %d, "
+                      "DROPPED at a rose by %d", count, wake["rise"], arrive, now - dropped)
+        if now != dropped:
+            problems.append(f"countdown {count}: DROPPED at a rose by {now - dropped} with a in RETRAIN from cycle "
+                            f"{wake['rise']} and b's switch flit at a in cycle {arrive}")
+        await env.set_ctrl("b", width=env.lanes)
+        await env.wait_width("b", env.lanes, limit=8000)
+    feeder.cancel()
+    await env.drain(limit=100000, quiet=8000)
+    await env.settle()
+    await env.wait_quiet()
+    assert not problems, "\n".join(problems)
+    await env.check_counters()
+    await check_acknowledged(env)
+    env.finish()
+
+
+# ============================================================================
+# Second retrain requested as the first completes
+# ============================================================================
+
+# Cycles from the measured end of a's retrain at which the second RETRAIN_REQ
+# write is started, so that it takes effect around a's completion while b
+# still trains. b asks for the first retrain, and a, which joins it, counts
+# fewer sequences and completes first.
+SECOND_RETRAIN_OFFSETS = (-24, -18, -14, -10, -6, -2, 2)
+RETRAIN_SETTLE = 3000
+
+
+@cocotb.test(timeout_time=30000, timeout_unit="us")
+async def hunt_second_retrain(dut):
+    """RETRAIN_REQ at end b, then a second one at end a written as a's
+    retrain completes while b still trains. The ends must come back to
+    ACTIVE with one retrain more at most (sections 5.5 and 10.2), and must
+    not go on retraining each other."""
+    env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
+    await power_link_up(env)
+    feeder = cocotb.start_soon(keep_busy(env, backlog=20))
+    edges = {"rise": None, "fall": None}
+
+    def watch(cycle):
+        level = int(env.ends["a"].sig["phy_wake_req"].value)
+        if level and edges["rise"] is None:
+            edges["rise"] = cycle
+        elif not level and edges["rise"] is not None and edges["fall"] is None:
+            edges["fall"] = cycle
+    env.sample(watch)
+
+    async def retrain_once():
+        edges.update(rise=None, fall=None)
+        await env.ends["b"].write("CMD", CMD_RETRAIN_REQ)
+        while edges["rise"] is None:
+            assert env.cycle < 400000, "end a never raised phy_wake_req"
+            await env.cycles(1)
+        return edges["rise"]
+
+    # Length of one retrain at end a
+    start = await retrain_once()
+    await env.wait_states((STATE_ACTIVE,), limit=8000)
+    length = edges["fall"] - start
+    problems = []
+    for offset in SECOND_RETRAIN_OFFSETS:
+        before = (await env.ends["a"].counters())["RETRAINS"]
+        start = await retrain_once()
+        await env.cycles(start + length + offset - env.cycle)
+        second = env.cycle
+        await env.ends["a"].write("CMD", CMD_RETRAIN_REQ)
+        await env.cycles(RETRAIN_SETTLE)
+        after = (await env.ends["a"].counters())["RETRAINS"]
+        dut._log.info("offset %d: second RETRAIN_REQ written from cycle %d, first retrain from cycle %d, %d retrains "
+                      "at end a", offset, second, start, after - before)
+        if after - before > 2:
+            problems.append(f"offset {offset}: {after - before} retrains at end a within {RETRAIN_SETTLE} cycles of "
+                            f"the second RETRAIN_REQ (written from cycle {second})")
+            break
+        await env.wait_states((STATE_ACTIVE,), limit=8000)
+    feeder.cancel()
+    assert not problems, "\n".join(problems)
+    await env.drain(limit=100000, quiet=8000)
+    await env.settle()
+    await env.wait_quiet()
+    await env.check_counters()
+    await check_acknowledged(env)
     env.finish()
 
 
@@ -1067,13 +1280,16 @@ async def hunt_adv_retrain(dut):
 def watch_cuts(env, name):
     """Count flits of end name whose lanes stopped part way through them."""
     tap = env.directions[name].tap
+    checker = env.checkers[name]
     reset = tap.reset
-    cuts = {"data": 0, "retry": 0}
+    cuts = {"data": 0, "replay": 0, "retry": 0}
 
     def cut_reset():
         if tap.word_index and tap.words:
             header = tap.words[0][0] & 0xFFFFFFFF
-            cuts["data"] += header >> 31
+            data = header >> 31
+            cuts["data"] += data
+            cuts["replay"] += int(data and (header >> 21) & 0x3FF != checker.next_new)
             cuts["retry"] += int(decode_msg(header & 0x7FF)[0] == "RETRY")
         reset()
     tap.reset = cut_reset
@@ -1116,14 +1332,14 @@ async def hunt_link_en_toggle(dut):
     for name in "ab":
         counters = await env.ends[name].counters()
         tx = env.checkers[name].tx
-        # The specification does not say whether a data flit cut by the lane
-        # disable of LINK_EN = 0 was put on the wire, so both counts pass
+        # A flit cut by the lane disable of LINK_EN = 0 counts, because its
+        # first word slot went onto the wire
         for register, value, cut in (("FLITS_TX", tx.flits_tx, cuts[name]["data"]),
-                                     ("REPLAYED", tx.replayed, cuts[name]["data"]),
+                                     ("REPLAYED", tx.replayed, cuts[name]["replay"]),
                                      ("RETRY_REQ", tx.retry_req, cuts[name]["retry"])):
-            if not value <= counters[register] <= value + cut:
+            if counters[register] != value + cut:
                 problems.append(f"end {name}: {register} {counters[register]}, channel model expects {value} "
-                                f"and {cut} more cut by a lane disable")
+                                f"whole flits and {cut} cut by a lane disable")
         if counters["LINK_DOWNS"] != downs[name]:
             problems.append(f"end {name}: LINK_DOWNS {counters['LINK_DOWNS']}, expected {downs[name]}")
         status = await env.ends[name].read("LINK_STATUS")
@@ -1135,5 +1351,101 @@ async def hunt_link_en_toggle(dut):
     dut._log.info("lost %s, delivered %s, flits cut by a lane disable %s",
                   {name: env.boards[name].lost for name in "ab"},
                   {name: env.boards[name].delivered for name in "ab"}, cuts)
+    assert not problems, "\n".join(problems)
+    env.finish()
+
+
+# ============================================================================
+# Release of a full reorder hold once its hole fills
+# ============================================================================
+
+# Cycles from the filling flit's last word on phy_rx_valid to its beat (section 7.3)
+FILL_RELEASE_LATENCY = 14
+LOST_SEQ = 100
+HOLD_RETRY_TIMEOUT = 600
+HOLD_GOBACK_TIMEOUT = 4000
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="us")
+async def hunt_reorder_release(dut):
+    """One flit lost twice at full load, so that the whole window queues
+    behind its hole, then filled by the second selective replay while new
+    flits keep arriving. With rx_tready high throughout, the filling flit
+    and the held ones must leave on the RX stream in consecutive cycles,
+    the first a fixed latency after the filling flit arrives."""
+    env = PowerEnv(dut, beat_mode="full", release_delay=(0, 8), lengths=[16])
+    await power_link_up(env)
+    window = min(env.depth.values())
+    receiver = env.ends["b"]
+    await receiver.write("RETRY_TIMEOUT", HOLD_RETRY_TIMEOUT)
+    await receiver.write("GOBACK_TIMEOUT", HOLD_GOBACK_TIMEOUT)
+    checker = env.checkers["a"]
+    assert checker.next_new == 0 and checker.new_count == 0, "data flits crossed before the test"
+
+    # Beats taken at end b, and the wire flits of end a with their arrival
+    taken = []
+    ready_low = []
+
+    def watch(cycle):
+        valid = int(receiver.sig["rx_tvalid"].value)
+        ready = int(receiver.sig["rx_tready"].value)
+        if valid and ready:
+            taken.append(cycle)
+        if not ready:
+            ready_low.append(cycle)
+    env.sample(watch)
+    arrivals = {}
+    fill = {}
+
+    def heard(record):
+        if not record.data or (record.corrupted and record.outcome.crc_fail):
+            return
+        arrive = record.last_cycle + env.delay
+        if record.seq == LOST_SEQ and "arrive" not in fill:
+            fill.update(arrive=arrive, index=record.index)
+        elif checker.new_count - 1 not in arrivals and record.seq == (checker.next_new - 1) % 1024:
+            arrivals[checker.new_count - 1] = arrive
+    env.directions["a"].tap.listeners.append(heard)
+
+    env.plans["a"].forced_seq[LOST_SEQ] = 2
+    env.offer("a", 800)
+    while "arrive" not in fill:
+        assert env.cycle < 20000, f"SEQ {LOST_SEQ} never filled, {checker.new_count} new flits sent"
+        await env.cycles(20)
+    while len(taken) < LOST_SEQ + window + 100:
+        assert env.cycle < fill["arrive"] + 5000, f"{len(taken)} beats taken by cycle {env.cycle}"
+        await env.cycles(20)
+    await env.drain(limit=60000)
+    await env.settle()
+    await env.check_counters()
+    await check_acknowledged(env)
+
+    # Stimulus as intended: a full hold, and arrivals during its release
+    held = [number for number, arrive in arrivals.items() if number > LOST_SEQ and arrive <= fill["arrive"]]
+    first = taken[LOST_SEQ]
+    last = taken[LOST_SEQ + len(held)]
+    later = [number for number, arrive in arrivals.items() if first <= arrive <= last]
+    assert len(held) >= window - 1, f"{len(held)} flits held behind SEQ {LOST_SEQ}, window {window}"
+    assert later, "no new flit arrived while the held flits were released"
+    assert not [cycle for cycle in ready_low if fill["arrive"] <= cycle <= last], "rx_tready low during the release"
+
+    # One beat per cycle from the filled flit to the last held one
+    gaps = [(number, taken[number] - taken[number - 1] - 1)
+            for number in range(LOST_SEQ + 1, LOST_SEQ + len(held) + 1) if taken[number] != taken[number - 1] + 1]
+    latency = first - fill["arrive"]
+    rate = (len(held) + 1) / (last - first + 1)
+    dut._log.info("%d flits held, filled by wire flit %d arriving in cycle %d, first release after %d cycles, "
+                  "%d beats in %d cycles (%.3f per cycle), %d new flits arrived meanwhile, gaps %s",
+                  len(held), fill["index"], fill["arrive"], latency, len(held) + 1, last - first + 1, rate,
+                  len(later), gaps[:10])
+    problems = []
+    if gaps:
+        problems.append(f"{len(gaps)} gaps in the release of {len(held)} held flits, {sum(gap for _, gap in gaps)} "
+                        f"idle cycles, first (flit number, cycles) {gaps[:5]}")
+    off = [(number, taken[number] - fill["arrive"]) for number in range(LOST_SEQ, LOST_SEQ + len(held) + 1)
+           if taken[number] != fill["arrive"] + FILL_RELEASE_LATENCY + number - LOST_SEQ]
+    if off:
+        problems.append(f"{len(off)} beats not presented {FILL_RELEASE_LATENCY} cycles plus one per flit after the "
+                        f"filling flit's last word, first (flit number, cycles) {off[:5]}")
     assert not problems, "\n".join(problems)
     env.finish()

@@ -13,10 +13,12 @@ MIXED = dict(lanes=16, depth_a=64, depth_b=256, classes=4)
 SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=2)
 MIXED_8 = dict(lanes=8, depth_a=128, depth_b=64, classes=3)
 LANE_BUILDS = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8"), pytest.param(BUILD_4, id="4")]
+NARROW_LONG = [pytest.param(DEFAULT, id="16"), pytest.param(BUILD_8, id="8", marks=pytest.mark.long),
+               pytest.param(BUILD_4, id="4", marks=pytest.mark.long)]
 
 
-def run(testcase, build=None, **env):
-    link_build.run(testcase, **(build or DEFAULT), module="hunt_tests",
+def run(testcase, build=None, seed=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), seed=seed, module="hunt_tests",
                    extra_env={key: str(value) for key, value in env.items()})
 
 
@@ -31,6 +33,28 @@ IDLE_FAULTS = ["request_lost", "requester_drop", "responder_drop", "crc_entry"]
 
 def test_hunt_apb_storm():
     run("hunt_apb_storm")
+
+
+def test_hunt_apb_storm_8():
+    run("hunt_apb_storm", BUILD_8, seed=2)
+
+
+def test_hunt_apb_storm_4():
+    run("hunt_apb_storm", BUILD_4, seed=3)
+
+
+@pytest.mark.xfail(strict=False, reason="an end that enters RETRAIN before the far end's switch flit reaches it "
+                   "drops the flits from that switch flit to the far training words and counts them in DROPPED")
+@pytest.mark.parametrize("build", NARROW_LONG)
+def test_hunt_retrain_far_switch(build):
+    run("hunt_retrain_far_switch", build)
+
+
+@pytest.mark.xfail(strict=False, reason="each end takes the flits that the other sends between its two trainings as "
+                   "its first flit and retrains on the training words after them, so the ends retrain each other")
+@pytest.mark.parametrize("build", NARROW_LONG)
+def test_hunt_second_retrain(build):
+    run("hunt_second_retrain", build)
 
 
 @pytest.mark.parametrize("fault", WIDTH_FAULTS)
@@ -71,14 +95,20 @@ def test_hunt_link_en_toggle(build):
     run("hunt_link_en_toggle", build)
 
 
+def test_hunt_reorder_release():
+    run("hunt_reorder_release")
+
+
 # ============================================================================
 # Longer runs and the narrower builds
 # ============================================================================
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="at seed 1 a stale IDLE_ACK after a wake is followed by data (LANES 16) "
-                   "or WIDTH_REQ (LANES 8), and a retrain in a countdown sends the switch slot at the old width (LANES 4)")
+@pytest.mark.xfail(strict=False, reason="a retrain in a countdown sends the switch slot at the old width (LANES 4, "
+                   "seed 1), a receiver that retrains before the far switch flit drops the flits after it (LANES 8, "
+                   "seed 2, and LANES 4, seed 3), and a second retrain as the first completes sets the ends retraining "
+                   "each other (LANES 4, seed 5)")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)
