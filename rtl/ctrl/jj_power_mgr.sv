@@ -683,7 +683,13 @@ module jj_power_mgr
       if (peer_ts && rx_ts_framed) begin
         peer_framed <= 1'b1;
       end
-      if (state != STATE_DISABLED && peer_framed && rx_flit) begin
+      // Far training words after its first flit, while this end still
+      // trains, are a new far training. The far end is then not yet in
+      // flits, so this end must not take them as a trigger once it is done.
+      if (training && ts_in_flits) begin
+        peer_framed <= 1'b0;
+        peer_flits  <= 1'b0;
+      end else if (state != STATE_DISABLED && peer_framed && rx_flit) begin
         peer_flits <= 1'b1;
       end
       // An end that joins a retrain can see the far training before its own
