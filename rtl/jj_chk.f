@@ -18,6 +18,7 @@ rtl/rx/jj_rx_unpack_chk.sv
 rtl/ctrl/jj_ctl_arb_chk.sv
 rtl/ctrl/jj_width_ctl_chk.sv
 rtl/ctrl/jj_idle_ctl_chk.sv
+rtl/ctrl/jj_train_ctl_chk.sv
 rtl/ctrl/jj_power_mgr_chk.sv
 rtl/ctrl/jj_apb_cdc_chk.sv
 rtl/ctrl/jj_regs_chk.sv

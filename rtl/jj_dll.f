@@ -14,6 +14,7 @@ rtl/common/jj_replay_if.sv
 rtl/common/jj_rob_if.sv
 rtl/common/jj_rx_flit_if.sv
 rtl/common/jj_stamp_if.sv
+rtl/common/jj_train_if.sv
 rtl/common/jj_sram_sp.sv
 rtl/common/jj_clock_gate.sv
 rtl/common/jj_sync.sv
@@ -43,6 +44,7 @@ rtl/rx/jj_rx_unpack.sv
 rtl/ctrl/jj_ctl_arb.sv
 rtl/ctrl/jj_width_ctl.sv
 rtl/ctrl/jj_idle_ctl.sv
+rtl/ctrl/jj_train_ctl.sv
 rtl/ctrl/jj_power_mgr.sv
 rtl/ctrl/jj_apb_cdc.sv
 rtl/ctrl/jj_regs.sv

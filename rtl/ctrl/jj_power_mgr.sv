@@ -95,10 +95,6 @@ module jj_power_mgr
 );
 
   localparam int unsigned PHASE_BITS = $clog2(TS_SEQ_WORDS);
-  localparam int unsigned TRAIN_SEQUENCES = 64;
-  localparam int unsigned WAKE_SEQUENCES = 8;
-  localparam int unsigned COUNT_BITS = $clog2(TRAIN_SEQUENCES + 1);
-  localparam int unsigned LANES_CODE = $clog2(LANES);
 
   typedef enum logic [STATE_BITS-1:0] {
     STATE_DISABLED   = 3'd0,
@@ -131,42 +127,34 @@ module jj_power_mgr
   // State registers
   // ==========================================================================
 
-  state_e                            state;
-  logic                              training;
-  logic                              retrain_send;
-  logic                              retrain_from_init;
-  width_e                            tx_width;
-  logic        [WIDTH_CODE_BITS-1:0] peer_width;
-  depth_code_e                       peer_depth_q;
-  logic                              peer_live;
-  logic                              peer_ts;
-  logic                              peer_aligned;
-  logic                              aligned_mark;
-  logic                              peer_framed;
-  logic                              peer_flits;
-  logic        [     PHASE_BITS-1:0] phase;
-  logic                              lane_flits;
-  logic                              lane_training;
-  logic        [     COUNT_BITS-1:0] sequences;
-  logic        [     TIMER_BITS-1:0] train_timer;
-  logic        [     TIMER_BITS-1:0] health_timer;
-  logic        [     TIMER_BITS-1:0] window_timer;
-  logic        [    THRESH_BITS-1:0] crc_count;
-  logic        [     RETRY_BITS-1:0] repeat_timer;
-  logic                              init_done_seen;
-  logic                              rx_known;
-  logic                              answer_pending;
+  state_e                  state;
+  logic                    training;
+  logic                    retrain_send;
+  logic                    retrain_from_init;
+  width_e                  tx_width;
+  logic   [PHASE_BITS-1:0] phase;
+  logic                    lane_flits;
+  logic                    lane_training;
+  logic   [RETRY_BITS-1:0] repeat_timer;
+  logic                    init_done_seen;
+  logic                    rx_known;
+  logic                    answer_pending;
 
-  logic                              idle_tx_quiet;
-  logic                              idle_rx_quiet;
-  logic                              idle_agree;
-  logic                              idle_sleep;
-  logic                              idle_wake;
-  logic                              wake_own;
-  logic                              wake_ready;
-  logic                              idle_hold;
-  logic                              idle_loaded;
-  state_e                            state_next;
+  logic                    idle_tx_quiet;
+  logic                    idle_rx_quiet;
+  logic                    idle_agree;
+  logic                    idle_sleep;
+  logic                    idle_wake;
+  logic                    wake_own;
+  logic                    wake_ready;
+  logic                    idle_hold;
+  logic                    idle_loaded;
+  state_e                  state_next;
+  logic                    start_training;
+  width_e                  rx_width_next;
+
+  // Training status
+  jj_train_if #(.LANES(LANES)) train ();
 
   // ==========================================================================
   // Wire-word phase and lane flit mirror
@@ -176,9 +164,11 @@ module jj_power_mgr
   // the same strobe, so a local copy of the low bits tells when flits really
   // stop and which sequences really carry training words.
 
-  logic                              sequence_end;
-  logic                              flits_request;
+  logic sequence_start;
+  logic sequence_end;
+  logic flits_request;
 
+  assign sequence_start = phy_tx_strobe && phase == '0;
   assign sequence_end = phy_tx_strobe && phase == PHASE_BITS'(TS_SEQ_WORDS - 1);
   assign flits_request = !training && state != STATE_DISABLED && state != STATE_SLEEP &&
       state != STATE_WAKE && !(state == STATE_IDLE_ENTRY && idle_tx_quiet);
@@ -198,41 +188,6 @@ module jj_power_mgr
   end
 
   // ==========================================================================
-  // Training words of the far end
-  // ==========================================================================
-
-  logic                  peer_width_ok;
-  logic [     LANES-1:0] peer_mask;
-  logic                  own_live;
-  logic                  own_aligned;
-  logic                  train_ready;
-  logic                  count_ready;
-  logic                  peer_fresh;
-  logic                  final_sequence;
-  logic [COUNT_BITS-1:0] last_sequence;
-  logic                  count_ready_q;
-  logic                  sequence_whole;
-
-  assign own_live = state != STATE_TRAIN;
-  assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
-      peer_width <= WIDTH_CODE_BITS'(LANES_CODE);
-  assign peer_mask = LANES'(width_mask(width_clamp(peer_width, LANES), LANES));
-  assign own_aligned = peer_ts && peer_width_ok && (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
-  assign train_ready = own_aligned && peer_live == own_live;
-
-  // A LIVE training word of fresh state while this end holds live state
-  assign peer_fresh = training && own_live && lane.rx_ts_valid && !lane.rx_ts_live && !peer_flits;
-
-  // Short wake run
-  // The two receivers align at different times after SLEEP, so a wake counts
-  // its short run only once the far end's ALIGNED mark has arrived as well.
-  // The later receiver is then aligned before either end stops training.
-  assign count_ready = train_ready && (state != STATE_WAKE || peer_aligned);
-  assign last_sequence = state == STATE_WAKE ? COUNT_BITS'(WAKE_SEQUENCES - 1) :
-      COUNT_BITS'(TRAIN_SEQUENCES - 1);
-  assign final_sequence = training && count_ready && sequence_whole && sequences >= last_sequence;
-
-  // ==========================================================================
   // Triggers
   // ==========================================================================
   // Retrain triggers act in INIT, ACTIVE and IDLE_ENTRY, except a lost lane,
@@ -244,9 +199,6 @@ module jj_power_mgr
   logic ctl_peer;
   logic init_done_rx;
   logic retrain_rx;
-  logic train_timeout_hit;
-  logic health_hit;
-  logic crc_hit;
   logic lane_lost;
   logic [LANES-1:0] watched_lanes;
   logic [LANES-1:0] lane_up_q;
@@ -257,23 +209,20 @@ module jj_power_mgr
   logic train_done;
   logic health_run;
 
-  assign running           = state == STATE_INIT || state == STATE_ACTIVE;
-  assign linked            = running || state == STATE_IDLE_ENTRY;
-  assign health_run        = running || (state == STATE_IDLE_ENTRY && !idle_rx_quiet);
-  assign ctl_peer          = peer.valid && msg_is_control(peer.hdr.msg);
-  assign init_done_rx      = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_INIT_DONE;
-  assign retrain_rx        = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
+  assign running      = state == STATE_INIT || state == STATE_ACTIVE;
+  assign linked       = running || state == STATE_IDLE_ENTRY;
+  assign health_run   = running || (state == STATE_IDLE_ENTRY && !idle_rx_quiet);
+  assign ctl_peer     = peer.valid && msg_is_control(peer.hdr.msg);
+  assign init_done_rx = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_INIT_DONE;
+  assign retrain_rx   = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
 
-  assign train_timeout_hit = training && train_timeout != '0 && train_timer >= train_timeout;
-  assign health_hit        = health_run && health_timeout != '0 && health_timer >= health_timeout;
-  assign crc_hit           = linked && crc_threshold != '0 && crc_count >= crc_threshold;
-  assign lane_lost         = running && peer_flits && (watched_lanes & ~lane_up_q) != '0;
-  assign ts_in_flits       = peer_flits && (peer_mask & rx_ts_lanes) != '0;
+  assign lane_lost    = running && train.peer_flits && (watched_lanes & ~lane_up_q) != '0;
+  assign ts_in_flits  = train.peer_flits && (train.peer_mask & rx_ts_lanes) != '0;
 
-  assign own_retrain       = linked && (retrain_req || health_hit || crc_hit || lane_lost);
-  assign peer_retrain      = linked && (retrain_rx || ts_in_flits);
-  assign peer_joined       = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);
-  assign train_done        = final_sequence && sequence_end;
+  assign own_retrain  = linked && (retrain_req || train.health_hit || train.crc_hit || lane_lost);
+  assign peer_retrain = linked && (retrain_rx || ts_in_flits);
+  assign peer_joined  = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);
+  assign train_done   = train.final_sequence && sequence_end;
 
   // A lost lane retrains one cycle late. The PHY port would otherwise reach
   // the lane transmit switch arm through the state machine in one cycle.
@@ -284,6 +233,42 @@ module jj_power_mgr
       lane_up_q <= phy_rx_lane_up;
     end
   end
+
+  // ==========================================================================
+  // Training progress and link health
+  // ==========================================================================
+
+  logic own_live;
+
+  assign own_live = state != STATE_TRAIN;
+
+  jj_train_ctl #(
+      .LANES(LANES)
+  ) u_train_ctl (
+      .clk           (clk),
+      .rst           (rst),
+      .train_timeout (train_timeout),
+      .health_timeout(health_timeout),
+      .crc_window    (crc_window),
+      .crc_threshold (crc_threshold),
+      .enabled       (state != STATE_DISABLED),
+      .own_live      (own_live),
+      .waking        (state == STATE_WAKE),
+      .linked        (linked),
+      .health_run    (health_run),
+      .training      (training),
+      .start_training(start_training),
+      .rx_width_next (rx_width_next),
+      .sequence_start(sequence_start),
+      .sequence_end  (sequence_end),
+      .lane_training (lane_training),
+      .lane          (lane),
+      .peer          (peer),
+      .rx_ts_framed  (rx_ts_framed),
+      .rx_flit       (rx_flit),
+      .crc_fail      (crc_fail),
+      .train         (train)
+  );
 
   // ==========================================================================
   // CONTROL requests
@@ -315,7 +300,7 @@ module jj_power_mgr
   logic                                           idle_ack_want;
   logic                                           idle_nak_want;
 
-  assign sched_hold = !lane_flits && !flits_request && !final_sequence;
+  assign sched_hold = !lane_flits && !flits_request && !train.final_sequence;
 
   assign want = {
     idle_nak_want,
@@ -404,8 +389,6 @@ module jj_power_mgr
   logic width_tx_busy;
   logic width_tx_starting;
   logic width_rx_busy;
-  width_e rx_width_next;
-  logic start_training;
 
   assign width_start_ok = state == STATE_ACTIVE && !training && !hold_new;
   assign width_tx_keep = state == STATE_ACTIVE && state_next == STATE_ACTIVE;
@@ -437,7 +420,7 @@ module jj_power_mgr
       .tx_switch_seq      (lane.tx_switch_seq),
       .tx_returning       (tx_returning),
       .tx_trained         (lane.tx_trained[LANES-1:0]),
-      .rx_width           (width_clamp(peer_width, LANES)),
+      .rx_width           (width_clamp(train.peer_width, LANES)),
       .rx_width_next      (rx_width_next),
       .rx_switch_arm      (lane.rx_switch_arm),
       .rx_switch_placed   (lane.rx_switch_placed),
@@ -471,7 +454,7 @@ module jj_power_mgr
 
   // Leaving lanes of a placed narrowing are no longer watched for lane loss
   assign next_mask = LANES'(width_mask(rx_width_next, LANES));
-  assign watched_lanes = lane.rx_switch_placed ? peer_mask & next_mask : peer_mask;
+  assign watched_lanes = lane.rx_switch_placed ? train.peer_mask & next_mask : train.peer_mask;
   assign width_busy = width_tx_busy || width_tx_starting;
 
   // ==========================================================================
@@ -483,7 +466,7 @@ module jj_power_mgr
 
   assign idle_drop = state_next == STATE_RETRAIN || state_next == STATE_TRAIN ||
       state_next == STATE_DISABLED || (state == STATE_WAKE && state_next == STATE_ACTIVE);
-  assign far_quiet = (peer_mask & phy_rx_lane_up) == '0;
+  assign far_quiet = (train.peer_mask & phy_rx_lane_up) == '0;
 
   jj_idle_ctl u_idle_ctl (
       .clk           (clk),
@@ -552,7 +535,7 @@ module jj_power_mgr
           start_training = 1'b1;
         end
         STATE_TRAIN: begin
-          if (train_timeout_hit) begin
+          if (train.train_timeout_hit) begin
             start_training = 1'b1;
           end else if (train_done) begin
             state_next = STATE_INIT;
@@ -581,7 +564,7 @@ module jj_power_mgr
           end
         end
         STATE_WAKE, STATE_RETRAIN: begin
-          if (train_timeout_hit || peer_fresh) begin
+          if (train.train_timeout_hit || train.peer_fresh) begin
             go_down = 1'b1;
           end else if (state == STATE_WAKE && !training) begin
             start_training = wake_ready;
@@ -626,117 +609,6 @@ module jj_power_mgr
   end
 
   // ==========================================================================
-  // Training progress
-  // ==========================================================================
-
-  // The far end's first flit is the first one framed after a training word
-  // of this training. Its flits sent before that training are still in the
-  // receive pipeline when the training words reach the decode ahead of it,
-  // and counting one of them would turn the rest of the far training into a
-  // retrain trigger.
-  always_ff @(posedge clk) begin
-    if (rst || start_training) begin
-      peer_ts      <= 1'b0;
-      peer_aligned <= 1'b0;
-      aligned_mark <= 1'b0;
-      peer_framed  <= 1'b0;
-      peer_flits   <= 1'b0;
-      sequences    <= '0;
-      train_timer  <= '0;
-    end else begin
-      if (training && lane.rx_ts_valid) begin
-        peer_ts <= 1'b1;
-      end
-      if (training && lane.rx_ts_valid && lane.rx_ts_aligned) begin
-        peer_aligned <= 1'b1;
-      end
-      aligned_mark <= training && own_aligned;
-      if (peer_ts && rx_ts_framed) begin
-        peer_framed <= 1'b1;
-      end
-      if (state != STATE_DISABLED && peer_framed && rx_flit) begin
-        peer_flits <= 1'b1;
-      end
-      // An end that joins a retrain can see the far training before its own
-      // first training word, so only sequences sent as training count
-      if (!training || !count_ready) begin
-        sequences <= '0;
-      end else if (sequence_end && lane_training && sequence_whole &&
-                   sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
-        sequences <= sequences + 1'b1;
-      end
-      if (!training) begin
-        train_timer <= '0;
-      end else if (train_timer != '1) begin
-        train_timer <= train_timer + 1'b1;
-      end
-    end
-  end
-
-  // Whole sequences
-  // A sequence counts only when the conditions already held in the cycle
-  // before its first word, which is the cycle whose ALIGNED mark that word
-  // carries. A sequence already under way when they come true is not one
-  // of the N.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      count_ready_q <= 1'b0;
-    end else begin
-      count_ready_q <= training && count_ready && !start_training;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || start_training || !training || !count_ready) begin
-      sequence_whole <= 1'b0;
-    end else if (phy_tx_strobe && phase == '0) begin
-      sequence_whole <= count_ready_q;
-    end
-  end
-
-  // Far end fields, frozen by its first flit and then moved by width switches
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      peer_width   <= '0;
-      peer_depth_q <= DEPTH_64;
-      peer_live    <= 1'b0;
-    end else if (lane.rx_ts_valid && !peer_flits && state != STATE_DISABLED) begin
-      peer_width   <= lane.rx_ts_width;
-      peer_depth_q <= lane.rx_ts_depth;
-      peer_live    <= lane.rx_ts_live;
-    end else if (lane.rx_switch && peer_flits) begin
-      peer_width <= WIDTH_CODE_BITS'(rx_width_next);
-    end
-  end
-
-  // ==========================================================================
-  // Link health and CRC failure window
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (rst || !health_run || peer.valid) begin
-      health_timer <= '0;
-    end else if (health_timer != '1) begin
-      health_timer <= health_timer + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst || !linked) begin
-      window_timer <= '0;
-      crc_count    <= '0;
-    end else if (window_timer + 1'b1 >= crc_window) begin
-      window_timer <= '0;
-      crc_count    <= '0;
-    end else begin
-      window_timer <= window_timer + 1'b1;
-      if (crc_fail && crc_count != '1) begin
-        crc_count <= crc_count + 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Lane control
   // ==========================================================================
   // Returning lanes of a widening train beside the flits of the active lanes.
@@ -751,10 +623,10 @@ module jj_power_mgr
   assign lane.tx_width = tx_width;
   assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
   assign lane.tx_live = own_live;
-  assign lane.tx_aligned = aligned_mark;
+  assign lane.tx_aligned = train.aligned_mark;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;
-  assign lane.rx_width = width_clamp(peer_width, LANES);
+  assign lane.rx_width = width_clamp(train.peer_width, LANES);
 
   assign lanes_off = state == STATE_DISABLED || state == STATE_SLEEP ||
       (state == STATE_WAKE && !training);
@@ -773,10 +645,10 @@ module jj_power_mgr
   always_comb begin
     if (lanes_off || (state == STATE_IDLE_ENTRY && idle_rx_quiet)) begin
       rx_lanes_next = '0;
-    end else if (!peer_flits) begin
+    end else if (!train.peer_flits) begin
       rx_lanes_next = '1;
     end else begin
-      rx_lanes_next = peer_mask | rx_returning;
+      rx_lanes_next = train.peer_mask | rx_returning;
     end
   end
 
@@ -808,7 +680,7 @@ module jj_power_mgr
   assign link_active = state == STATE_ACTIVE || state == STATE_IDLE_ENTRY ||
       state == STATE_SLEEP || state == STATE_WAKE ||
       (state == STATE_RETRAIN && !retrain_from_init);
-  assign peer_depth = peer_depth_q;
+  assign peer_depth = train.peer_depth;
 
   // An IDLE_REQ or IDLE_ACK already loaded for the scheduler is stamped even
   // after a retrain drops the agreement, so new data stays held until it is
@@ -818,13 +690,13 @@ module jj_power_mgr
   assign hold_new = idle_hold || idle_loaded;
   assign link_state = state;
   assign tx_width_status = link_down ? '0 : tx_width;
-  assign rx_width_status = rx_known ? peer_width : '0;
+  assign rx_width_status = rx_known ? train.peer_width : '0;
 
   // Receive width is known from the far end's first flit until link-down
   always_ff @(posedge clk) begin
     if (rst || link_down) begin
       rx_known <= 1'b0;
-    end else if (peer_flits) begin
+    end else if (train.peer_flits) begin
       rx_known <= 1'b1;
     end
   end
@@ -841,7 +713,7 @@ module jj_power_mgr
     end else begin
       link_up_event       <= state == STATE_INIT && state_next == STATE_ACTIVE;
       link_down_event     <= go_down;
-      train_timeout_event <= state == STATE_TRAIN && train_timeout_hit && link_en;
+      train_timeout_event <= state == STATE_TRAIN && train.train_timeout_hit && link_en;
       retrain_event       <= state != STATE_RETRAIN && state_next == STATE_RETRAIN;
       retrain_done        <= state == STATE_RETRAIN && train_done && !go_down;
       idle_enter_event    <= state != STATE_SLEEP && state_next == STATE_SLEEP;

@@ -1,0 +1,236 @@
+// ============================================================================
+// jj_train_ctl.sv : Training progress, far end fields and link health
+// ============================================================================
+
+module jj_train_ctl
+  import jj_pkg::*;
+#(
+    parameter  int unsigned LANES       = 16,
+    localparam int unsigned TIMER_BITS  = 20,
+    localparam int unsigned THRESH_BITS = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    // Configuration
+    input logic [ TIMER_BITS-1:0] train_timeout,
+    input logic [ TIMER_BITS-1:0] health_timeout,
+    input logic [ TIMER_BITS-1:0] crc_window,
+    input logic [THRESH_BITS-1:0] crc_threshold,
+
+    // Link state
+    input logic   enabled,
+    input logic   own_live,
+    input logic   waking,
+    input logic   linked,
+    input logic   health_run,
+    input logic   training,
+    input logic   start_training,
+    input width_e rx_width_next,
+
+    // Training sequences on the wire
+    input logic sequence_start,
+    input logic sequence_end,
+    input logic lane_training,
+
+    // Far end
+          jj_lane_ctl_if.pm lane,
+          jj_peer_if.dst    peer,
+    input logic             rx_ts_framed,
+    input logic             rx_flit,
+    input logic             crc_fail,
+
+    // Progress and triggers
+    jj_train_if.ctl train
+);
+
+  localparam int unsigned TRAIN_SEQUENCES = 64;
+  localparam int unsigned WAKE_SEQUENCES = 8;
+  localparam int unsigned COUNT_BITS = $clog2(TRAIN_SEQUENCES + 1);
+  localparam int unsigned LANES_CODE = $clog2(LANES);
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic        [WIDTH_CODE_BITS-1:0] peer_width;
+  depth_code_e                       peer_depth_q;
+  logic                              peer_live;
+  logic                              peer_ts;
+  logic                              peer_aligned;
+  logic                              aligned_mark;
+  logic                              peer_framed;
+  logic                              peer_flits;
+  logic        [     COUNT_BITS-1:0] sequences;
+  logic        [     TIMER_BITS-1:0] train_timer;
+  logic        [     TIMER_BITS-1:0] health_timer;
+  logic        [     TIMER_BITS-1:0] window_timer;
+  logic        [    THRESH_BITS-1:0] crc_count;
+
+  // ==========================================================================
+  // Training words of the far end
+  // ==========================================================================
+
+  logic                              peer_width_ok;
+  logic        [          LANES-1:0] peer_mask;
+  logic                              own_aligned;
+  logic                              train_ready;
+  logic                              count_ready;
+  logic                              peer_fresh;
+  logic                              final_sequence;
+  logic        [     COUNT_BITS-1:0] last_sequence;
+  logic                              count_ready_q;
+  logic                              sequence_whole;
+
+  assign peer_width_ok = peer_width >= WIDTH_CODE_BITS'(WIDTH_X2) &&
+      peer_width <= WIDTH_CODE_BITS'(LANES_CODE);
+  assign peer_mask = LANES'(width_mask(width_clamp(peer_width, LANES), LANES));
+  assign own_aligned = peer_ts && peer_width_ok && (peer_mask & ~lane.rx_aligned[LANES-1:0]) == '0;
+  assign train_ready = own_aligned && peer_live == own_live;
+
+  // A LIVE training word of fresh state while this end holds live state
+  assign peer_fresh = training && own_live && lane.rx_ts_valid && !lane.rx_ts_live && !peer_flits;
+
+  // Short wake run
+  // The two receivers align at different times after SLEEP, so a wake counts
+  // its short run only once the far end's ALIGNED mark has arrived as well.
+  // The later receiver is then aligned before either end stops training.
+  assign count_ready = train_ready && (!waking || peer_aligned);
+  assign last_sequence = waking ? COUNT_BITS'(WAKE_SEQUENCES - 1) : COUNT_BITS'(TRAIN_SEQUENCES - 1);
+  assign final_sequence = training && count_ready && sequence_whole && sequences >= last_sequence;
+
+  // ==========================================================================
+  // Training progress
+  // ==========================================================================
+
+  // The far end's first flit is the first one framed after a training word
+  // of this training. Its flits sent before that training are still in the
+  // receive pipeline when the training words reach the decode ahead of it,
+  // and counting one of them would turn the rest of the far training into a
+  // retrain trigger.
+  always_ff @(posedge clk) begin
+    if (rst || start_training) begin
+      peer_ts      <= 1'b0;
+      peer_aligned <= 1'b0;
+      aligned_mark <= 1'b0;
+      peer_framed  <= 1'b0;
+      peer_flits   <= 1'b0;
+      sequences    <= '0;
+      train_timer  <= '0;
+    end else begin
+      if (training && lane.rx_ts_valid) begin
+        peer_ts <= 1'b1;
+      end
+      if (training && lane.rx_ts_valid && lane.rx_ts_aligned) begin
+        peer_aligned <= 1'b1;
+      end
+      aligned_mark <= training && own_aligned;
+      if (peer_ts && rx_ts_framed) begin
+        peer_framed <= 1'b1;
+      end
+      if (enabled && peer_framed && rx_flit) begin
+        peer_flits <= 1'b1;
+      end
+      // An end that joins a retrain can see the far training before its own
+      // first training word, so only sequences sent as training count
+      if (!training || !count_ready) begin
+        sequences <= '0;
+      end else if (sequence_end && lane_training && sequence_whole &&
+                   sequences != COUNT_BITS'(TRAIN_SEQUENCES)) begin
+        sequences <= sequences + 1'b1;
+      end
+      if (!training) begin
+        train_timer <= '0;
+      end else if (train_timer != '1) begin
+        train_timer <= train_timer + 1'b1;
+      end
+    end
+  end
+
+  // Whole sequences
+  // A sequence counts only when the conditions already held in the cycle
+  // before its first word, which is the cycle whose ALIGNED mark that word
+  // carries. A sequence already under way when they come true is not one
+  // of the N.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      count_ready_q <= 1'b0;
+    end else begin
+      count_ready_q <= training && count_ready && !start_training;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || start_training || !training || !count_ready) begin
+      sequence_whole <= 1'b0;
+    end else if (sequence_start) begin
+      sequence_whole <= count_ready_q;
+    end
+  end
+
+  // Far end fields, frozen by its first flit and then moved by width switches
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      peer_width   <= '0;
+      peer_depth_q <= DEPTH_64;
+      peer_live    <= 1'b0;
+    end else if (lane.rx_ts_valid && !peer_flits && enabled) begin
+      peer_width   <= lane.rx_ts_width;
+      peer_depth_q <= lane.rx_ts_depth;
+      peer_live    <= lane.rx_ts_live;
+    end else if (lane.rx_switch && peer_flits) begin
+      peer_width <= WIDTH_CODE_BITS'(rx_width_next);
+    end
+  end
+
+  // ==========================================================================
+  // Link health and CRC failure window
+  // ==========================================================================
+
+  logic train_timeout_hit;
+  logic health_hit;
+  logic crc_hit;
+
+  assign train_timeout_hit = training && train_timeout != '0 && train_timer >= train_timeout;
+  assign health_hit        = health_run && health_timeout != '0 && health_timer >= health_timeout;
+  assign crc_hit           = linked && crc_threshold != '0 && crc_count >= crc_threshold;
+
+  always_ff @(posedge clk) begin
+    if (rst || !health_run || peer.valid) begin
+      health_timer <= '0;
+    end else if (health_timer != '1) begin
+      health_timer <= health_timer + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !linked) begin
+      window_timer <= '0;
+      crc_count    <= '0;
+    end else if (window_timer + 1'b1 >= crc_window) begin
+      window_timer <= '0;
+      crc_count    <= '0;
+    end else begin
+      window_timer <= window_timer + 1'b1;
+      if (crc_fail && crc_count != '1) begin
+        crc_count <= crc_count + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign train.peer_flits        = peer_flits;
+  assign train.peer_width        = peer_width;
+  assign train.peer_depth        = peer_depth_q;
+  assign train.peer_mask         = peer_mask;
+  assign train.aligned_mark      = aligned_mark;
+  assign train.peer_fresh        = peer_fresh;
+  assign train.final_sequence    = final_sequence;
+  assign train.train_timeout_hit = train_timeout_hit;
+  assign train.health_hit        = health_hit;
+  assign train.crc_hit           = crc_hit;
+
+endmodule

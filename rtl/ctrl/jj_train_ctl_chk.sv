@@ -1,0 +1,83 @@
+// ============================================================================
+// jj_train_ctl_chk.sv : Training progress and link health assertions
+// ============================================================================
+
+module jj_train_ctl_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        training,
+    input logic        linked,
+    input logic        health_run,
+    input logic        peer_valid,
+    input logic        peer_ts,
+    input logic        peer_framed,
+    input logic        peer_flits,
+    input logic [ 6:0] sequences,
+    input logic [19:0] health_timer,
+    input logic [ 7:0] crc_count
+);
+
+  localparam int unsigned TRAIN_SEQUENCES = 64;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Armed by the first reset, because flops start from random values
+  /* verilator lint_off PROCASSINIT */ logic reset_seen = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  /* verilator lint_off PROCASSINIT */ logic armed_q = 1'b0;  // Checker flag, never synthesized
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    armed_q <= !rst;
+  end
+
+  // ==========================================================================
+  // Training progress
+  // ==========================================================================
+
+  framed_after_training_word :
+  assert property (disable iff (!reset_seen || rst || !armed_q) peer_framed |-> peer_ts);
+
+  flits_after_framed :
+  assert property (disable iff (!reset_seen || rst || !armed_q) peer_flits |-> peer_framed);
+
+  sequences_bounded :
+  assert property (disable iff (!reset_seen || rst || !armed_q) sequences <= 7'(TRAIN_SEQUENCES));
+
+  sequences_clear_outside_training :
+  assert property (disable iff (!reset_seen || rst || !armed_q) !training |=> sequences == '0);
+
+  // ==========================================================================
+  // Link health and CRC failure window
+  // ==========================================================================
+
+  health_clear_on_header :
+  assert property (disable iff (!reset_seen || rst || !armed_q) !health_run || peer_valid |=> health_timer == '0);
+
+  crc_count_clear_unlinked :
+  assert property (disable iff (!reset_seen || rst || !armed_q) !linked |=> crc_count == '0);
+
+endmodule
+
+bind jj_train_ctl jj_train_ctl_chk u_jj_train_ctl_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .training    (training),
+    .linked      (linked),
+    .health_run  (health_run),
+    .peer_valid  (peer.valid),
+    .peer_ts     (peer_ts),
+    .peer_framed (peer_framed),
+    .peer_flits  (peer_flits),
+    .sequences   (sequences),
+    .health_timer(health_timer),
+    .crc_count   (crc_count)
+);
