@@ -66,6 +66,7 @@ UNITS = {
     "jj_ctl_arb": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_idle.py::test_idle_nak"),
     "jj_width_ctl": ("power_mgr", "dv/top/test_width.py::test_width_random[full] dv/top/test_width.py::test_width_auto"),
     "jj_idle_ctl": ("power_mgr", "dv/top/test_idle.py::test_idle_wake[beat] dv/top/test_idle.py::test_idle_nak"),
+    "jj_train_ctl": ("power_mgr", "dv/unit/power_mgr/test_power_mgr.py::test_power_mgr[16]"),
     "jj_apb_cdc": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
     "jj_regs": ("regs", "dv/unit/regs/test_regs.py::test_regs[16-256-4]"),
 }

@@ -217,6 +217,8 @@ class Collector:
                  "rob_overflow": "rob.overflow", "width_fail": "u_power_mgr.width_fail_event"}
         paths.update({event: f"u_power_mgr.u_idle_ctl.{event}" for event in WAKE_EVENTS[:-1]})
         paths.update({cause: f"u_power_mgr.{cause}" for cause in RETRAIN_CAUSES})
+        # The health and CRC triggers are raised inside the training control
+        paths.update({cause: f"u_power_mgr.u_train_ctl.{cause}" for cause in ["health_hit", "crc_hit"]})
         probes = {}
         for key, path in paths.items():
             handle = end

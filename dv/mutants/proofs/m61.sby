@@ -17,7 +17,7 @@ lanes4: read_slang -G LANES=4 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_widt
 lanes8: read_slang -G LANES=8 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
 lanes16: read_slang -G LANES=16 --top m61_miter jj_tables_pkg.sv jj_pkg.sv jj_width_ctl.sv mutant.sv m61_miter.sv
 miter: prep -top m61_miter
-context: read_slang --top tb_jj_power_mgr jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv m61_context.sv
+context: read_slang --top tb_jj_power_mgr jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv m61_context.sv
 context: prep -top tb_jj_power_mgr
 
 [files]
@@ -26,9 +26,11 @@ context: prep -top tb_jj_power_mgr
 {root}/rtl/common/jj_lane_ctl_if.sv
 {root}/rtl/common/jj_peer_if.sv
 {root}/rtl/common/jj_ctl_msg_if.sv
+{root}/rtl/common/jj_train_if.sv
 {root}/rtl/ctrl/jj_ctl_arb.sv
 {root}/rtl/ctrl/jj_width_ctl.sv
 {root}/rtl/ctrl/jj_idle_ctl.sv
+{root}/rtl/ctrl/jj_train_ctl.sv
 {root}/rtl/ctrl/jj_power_mgr.sv
 {root}/dv/unit/power_mgr/tb_jj_power_mgr.sv
 {proof}/m61_miter.sv
