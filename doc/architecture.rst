@@ -68,7 +68,8 @@ Reorder buffer           jj_reorder_buf,       rtl/rx    Store by sequence, in-o
 Power and link manager   jj_power_mgr,         rtl/ctrl  Link states, training, width and idle
                          jj_ctl_arb,                     handshakes, retrain, lane enables and
                          jj_width_ctl,                   datapath sleep
-                         jj_idle_ctl
+                         jj_idle_ctl,
+                         jj_train_ctl
 Registers and counters   jj_regs,              rtl/ctrl  APB slave and clock crossing, registers,
                          jj_apb_cdc                      counters, interrupts
 Top level                jj_dll                rtl/top   Flat ports, unit wiring, reset synchronizers
@@ -273,7 +274,7 @@ Each domain has its own active-low reset input, asserted asynchronously and rele
 
 The power and link manager drives a link_down level, high in DISABLED and TRAIN, to the packer, credit manager, replay buffer, RX checker, reorder buffer and unpacker, and a link_active level that lets the packer accept beats. The packer raises slots_held while it holds any slot taken from the TX stream, in its input register, its slot FIFO or its payload output register, for the idle entry of the manager. The message scheduler is held in reset while lane transmit sends no flits, except during the last training sequence, so it can load ACK and CREDIT before the first flit. The manager pulses the scheduler's CREDIT burst at the end of every training and the replay buffer's go-back at the end of a retrain. It counts a training sequence towards the 64 or 8 of a training only when the conditions of the training already held in the cycle before its first word, which is the cycle whose ALIGNED mark that word carries.
 
-The power and link manager is split into the parts listed in the table below. The link state machine, training, retrain triggers and lane enables stay in ``jj_power_mgr``, which instantiates the other three.
+The power and link manager is split into the parts listed in the table below. The link state machine, the start of each training, the retrain triggers, the CONTROL request sources and the lane enables stay in ``jj_power_mgr``, which instantiates the other four. ``jj_train_ctl`` reads the lane control and trusted header interfaces and returns its results through ``jj_train_if``. The other parts have flat ports.
 
 ============  ================================================================
 Module        Function
@@ -288,6 +289,10 @@ jj_width_ctl  Load windows and target width, WIDTH_REQ and WIDTH_GRANT, the
 jj_idle_ctl   Quiet timer, IDLE_REQ, IDLE_ACK and IDLE_NAK, the drain before
               an idle message, the closing flits, the sleep condition and the
               wake events
+jj_train_ctl  Training words of the far end, the far end's first flit, the
+              count of whole training sequences and the short wake run, the
+              far end fields, the training timer, the link health timer and
+              the CRC failure window
 ============  ================================================================
 
 An idle message is stamped only after 16 consecutive wire flits without data, counted from the moment new flits are held (``hold_new`` to the replay buffer). The builder pipeline and the 6-flit lane FIFO can still hold a data flit at that moment, and the count covers both at every width. ``datapath_sleep`` is a register that is high exactly in SLEEP. It falls in the first cycle of WAKE, and the manager waits 8 cycles after that before it enables any lane or starts training, so the gated datapath clock and the SRAM banks are awake before the first training word can arrive. SLEEP is entered only after both lane conditions have held for 8 cycles in which no flit entered or left the builder, the receive pipeline or the reorder output, so no unit on the datapath clock stops with a flit inside it. A width switch is completed by lane transmit and lane receive, which pulse ``tx_switch`` and ``rx_switch`` when the switch flit is taken and when the destriper changes. The manager then takes the granted width and drops the leaving lanes, on the transmit side at the next strobe.
