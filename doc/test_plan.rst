@@ -447,7 +447,7 @@ make gls        Built, the routed netlist of a laid-out unit against its unit
 7 Mutants
 =========
 
-A mutant is a one-line fault that ``scripts/mutants.py`` applies to a copy of the repository, never to the product. The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its file, line, old and new text, operator and the tests that must kill it. Rows stay once committed, and later draws only add rows. A row whose line has left the RTL is dropped with its reason. When a version changes RTL lines, ``scripts/mutants.py draw --since REV`` adds rows on the lines changed since REV, the revision at which the table was last drawn, and the new rows are run before the version is released.
+A mutant is a one-line fault that ``scripts/mutants.py`` applies to a copy of the repository, never to the product. The table ``dv/mutants/mutants.tsv`` holds one row per mutant with its file, line, old and new text, operator and the tests that must kill it. Rows stay once committed, and later draws only add rows. A row whose line has left the RTL is dropped with its reason. A row whose line moves unchanged into another file, as when a module is split, takes the new file and line and keeps its status. When a version changes RTL lines, ``scripts/mutants.py draw --since REV`` adds rows on the lines changed since REV, the revision at which the table was last drawn, and the new rows are run before the version is released.
 
 The operators are listed in the table below.
 
