@@ -32,7 +32,8 @@ Lane receive            jj_lane_rx, jj_lane_align, jj_lane_deskew
 FEC decoder             jj_fec_dec
 RX checker              jj_rx_check
 Reorder buffer          jj_reorder_buf, jj_reorder_queue, jj_rx_unpack
-Power and link manager  jj_power_mgr, jj_ctl_arb, jj_width_ctl, jj_idle_ctl
+Power and link manager  jj_power_mgr, jj_ctl_arb, jj_width_ctl, jj_idle_ctl,
+                        jj_train_ctl
 Registers and counters  jj_regs, jj_apb_cdc
 Top level               jj_dll
 Common                  jj_pkg, jj_regs_pkg, jj_sync, jj_reset_sync, jj_clock_gate,
