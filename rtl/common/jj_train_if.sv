@@ -7,7 +7,8 @@ interface jj_train_if #(
 );
   import jj_pkg::*;
 
-  // Far end fields, frozen by its first flit
+  // Far end framing and fields, frozen by its first flit
+  logic                              peer_framed;
   logic                              peer_flits;
   logic        [WIDTH_CODE_BITS-1:0] peer_width;
   depth_code_e                       peer_depth;
@@ -24,6 +25,7 @@ interface jj_train_if #(
   logic                              crc_hit;
 
   modport ctl(
+      output peer_framed,
       output peer_flits,
       output peer_width,
       output peer_depth,
@@ -36,6 +38,7 @@ interface jj_train_if #(
       output crc_hit
   );
   modport pm(
+      input peer_framed,
       input peer_flits,
       input peer_width,
       input peer_depth,

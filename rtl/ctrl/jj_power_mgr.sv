@@ -422,7 +422,7 @@ module jj_power_mgr
   // The far transmitter holds a retrain until its switch flit, so a receiver
   // that starts a retrain keeps its arm until far training reaches lane 0.
   // Returning lanes carry training words beside the flits before that.
-  assign rx_follows = state_next == STATE_RETRAIN && !(training && peer_framed);
+  assign rx_follows = state_next == STATE_RETRAIN && !(training && train.peer_framed);
 
   jj_width_ctl #(
       .LANES(LANES)

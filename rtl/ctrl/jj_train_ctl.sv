@@ -222,6 +222,7 @@ module jj_train_ctl
   // Outputs
   // ==========================================================================
 
+  assign train.peer_framed       = peer_framed;
   assign train.peer_flits        = peer_flits;
   assign train.peer_width        = peer_width;
   assign train.peer_depth        = peer_depth_q;
