@@ -436,7 +436,7 @@ one, or at U when an ACK has freed that entry.
 The assumptions on the inputs, with the rule that each stands for, are
 listed in the table below.
 
-========================================  ===========================
+========================================  ==================================
 Assumption                                Rule
 ========================================  ==================================
 Reset is held in the first cycle          Every flop resets synchronously
