@@ -668,7 +668,7 @@ A receiver that misses every countdown header keeps the old width, so every late
 
 Once the transmitter has stamped countdown 31, the far receiver may have placed the switch flit, so the switch flit must go onto the wire at the new width. The header of countdown 31 is chosen when the wire flit before it starts, which is the 32nd wire flit before the switch flit. A retrain trigger (section 10.1) of any kind that arises after the cycle in which that wire flit starts, up to and including the cycle in which the switch flit starts, is therefore held. The countdown runs to its end, the switch flit is sent at the new width, and the retrain then starts as in section 10.2, with the new width in the training words. An end that starts the retrain on its own triggers stamps RETRAIN into the switch flit or a later wire flit. A retrain trigger that arises after the grant and no later than the cycle in which the wire flit before countdown 31 starts abandons the change, and the transmitter trains at the old width. A link-down abandons the change at once, whatever the countdown. A held retrain delays training by at most 32 wire flits, which is far below TRAIN_TIMEOUT.
 
-The far transmitter may hold a retrain in this way, so a receiver that starts a retrain keeps a change that it has granted until a training word of the far end's training arrives on lane 0 (the returning lanes of a widening carry training words before that). A switch flit that arrives before then is received at the new width as in a running link, with its switch sequence number and WIDTH_CHANGE. The receiver then leaves the change, and the WIDTH field of the far training words sets its receive width, so both ends agree on both widths after the retrain.
+The far transmitter may hold a retrain in this way, so a receiver that starts a retrain keeps a change that it has granted until a training word of the far end's training arrives on lane 0 (the returning lanes of a widening carry training words before that). A switch flit that arrives before then is received at the new width as in a running link, with its switch sequence number and WIDTH_CHANGE. If the switch flit fails its CRC check, the first trusted flit after it can come after the retrain, and its SEQ is then recorded. The receiver then leaves the change, and the WIDTH field of the far training words sets its receive width, so both ends agree on both widths after the retrain.
 
 9 Low-power idle
 ================

@@ -955,11 +955,14 @@ class WidthMonitor:
         self.count = None
         self.stopped = None
         self.switch_index = None
-        self.rx_switch_pending = False
         self.widening = None
 
-        # A core reset also trains with LIVE = 0, so SWITCH_SEQ is unknown
-        # afterwards unless no switch flit was ever sent
+        # A receiver that took the switch flit keeps looking for the first
+        # trusted flit after it through a retrain (section 8.4). A core reset
+        # also trains with LIVE = 0, so SWITCH_SEQ is unknown afterwards
+        # unless no switch flit was ever sent.
+        if not live:
+            self.rx_switch_pending = False
         if not live and self.switches:
             self.tx_switch = self.rx_switch = None
 

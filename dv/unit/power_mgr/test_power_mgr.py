@@ -917,7 +917,9 @@ async def width_receive_changes(dut):
     await pulse(bench, retrain_req=1)
     assert int(dut.rx_switch_arm.value) == 1 and bench.state() == RETRAIN
     await bench.run_until(lambda: int(dut.rx_switch_arm.value) == 0, 2000, "arm dropped")
-    assert peer.sending_training() and int(dut.rx_width_next.value) == top
+    assert peer.sending_training()
+    await bench.step()
+    assert int(dut.rx_width_next.value) == top
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
     assert int(dut.rx_width.value) == top
     bench.stamped.clear()
