@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T3 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T4 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T5 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Every fix is part of the Juja-DLL Interface Specification, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -132,6 +132,24 @@ T3   The far end's lanes stop for SLEEP while the    Medium    Every word that a
      stages of lane receive. phy_rx_lane_up low                deskew for 9 valid words after                last_flit_before_lanes_stop, with skew and
      cleared the lane at once, so the flit was                 phy_rx_lane_up falls and then aligns afresh.  bit offsets.
      dropped and counted nowhere.
+T4   At LANES 4 RETRAIN_REQ reaches an end after     Medium    A retrain trigger of any kind that arises     Top-level test retrain_in_countdown at LANES
+     the countdown headers of its widening from x2             once the countdown has started is held        4, with RETRAIN_REQ at the transmitting end
+     have placed the switch flit at the far end.               until the switch flit has started at the new  at countdown 31 and 8 and at the receiving
+     The retrain dropped the countdown at once, so             width, and the retrain then trains at that    end at countdown 16, and retrain_countdown.
+     the switch slot went out at x2 carrying                   width. A trigger before the countdown still   Power manager unit tests width_retrain_held
+     RETRAIN while the far end framed it at x4                 abandons the change, and a link-down acts at  and width_receive_changes.
+     (long run hunt_apb_storm).                                once. A receiver that starts a retrain keeps
+                                                               a granted change until the far training
+                                                               words arrive, so it still takes a held
+                                                               switch flit at the new width.
+T5   End b's WIDTH_GRANT of a narrowing waits        Medium    A WIDTH_REQ for another width is ignored      Top-level test width_grant_waits. Width
+     behind b's own countdown at x2. End a gives               while a grant waits to be stamped, and the    control assertions no_grant_while_aligning
+     the change up and asks for a widening. End b              transmitter's repeat is taken after it. A     and grant_width_held in every test.
+     took the new request and enabled the                      waiting grant keeps its width, and the
+     returning lanes, so the old grant went out                receiver drops no change while it waits.
+     naming a width b was no longer ready for. A
+     grant not yet handed to the stamp would have
+     taken the new width before the lanes aligned.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review

@@ -68,7 +68,8 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     a SW_WIDTH target swept across the idle
                                                     decision, no WIDTH_REQ while a returning lane
                                                     lacks its trained mark, ALIGNED clear while no
-                                                    far training word has arrived
+                                                    far training word has arrived, an own and a
+                                                    far retrain held through a countdown
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -186,9 +187,14 @@ width_grants_lost          Every WIDTH_GRANT of a widening from x8 or a narrowin
                            retrain, the far receiver drops its grant, an idle request
                            is then accepted and the change is made after the wake
 width_lane_down_countdown  An active lane lost at countdown 20 at x16. The switch         Written
-                           completes or is cut by the far end's retrain, with one
-                           switch flit, both ends at x4 and the receive counters
+                           completes before the far end's retrain takes effect, with
+                           one switch flit, both ends at x4 and the receive counters
                            without the flits of the lost lane
+width_grant_waits          End b's WIDTH_GRANT of a narrowing from x8 waits behind its   Written
+                           own countdown at x2 while end a gives it up and asks for
+                           x16. Each grant of end b goes out with the receive lanes of
+                           its own width only, and the x16 grant only once the
+                           returning lanes are up
 width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
                            and up again under full load
 idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
@@ -221,7 +227,8 @@ retrain                    CRC-failure bursts one under and one over CRC_THRESHO
                            silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
                            end, at both at once and with the RETRAIN message lost, a
                            lost lane, a retrain during a selective retry, a go-back
-                           walk, a width countdown and at window full, and a burst from
+                           walk, a width countdown (held until the switch flit) and at
+                           window full, and a burst from
                            the last data flits on, whose walk resends them after the
                            drain and the settling time. Each checks delivery, SEQ, ACK
                            and credits across the retrain, TX_SEQ, RX_SEQ and
@@ -230,6 +237,13 @@ retrain                    CRC-failure bursts one under and one over CRC_THRESHO
                            sequences within TRAIN_TIMEOUT with phy_wake_req high, and
                            both ends ACTIVE. Long runs repeat eight of them with lane
                            skew and bit offsets.
+retrain_in_countdown       At LANES 4, RETRAIN_REQ in a widening from x2, at the         Written
+                           transmitting end once countdown 31 or 8 is on the wire and
+                           at the receiving end once countdown 16 has placed the switch
+                           flit. One switch flit at x4, training after it at x4, the
+                           RETRAIN message from the requesting end only and after the
+                           switch flit, both widths and SWITCH_SEQ at both ends, one
+                           RETRAINS at each end and the checks of retrain
 training_sequences         Whole training sequences on the wire of both directions at    Written
                            bring-up, in a RETRAIN under traffic and in a WAKE, with
                            lane skew and bit offsets. At least 64 (8 in the wake)
@@ -303,7 +317,7 @@ hunt_link_en_toggle        LINK_EN written to 0 and 1 at either end in mid-traff
                            4-64-2
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and the channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable, a countdown on the wire that anything but a link-down cuts short, and a retrain whose training starts before the switch flit. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 

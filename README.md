@@ -97,7 +97,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors fail at seed 1 on this version and are expected failures. At LANES 8 and 16 a responder in IDLE_ENTRY that is woken by the far end's retrain keeps IDLE_ACK wanted through WAKE, so a stale IDLE_ACK goes out after the CREDIT burst, and its WIDTH_REQ (LANES 8) or held data (LANES 16) follows it. Section 9.1 repeats IDLE_ACK only until the responder leaves IDLE_ENTRY, and a far end asking again would take the stale answer. At LANES 4 a RETRAIN_REQ arrives after the countdown headers of a widening have placed the switch flit, the countdown is dropped at once, and the switch slot goes out at the old width carrying RETRAIN, which the far end frames at the new width. Sections 8.4 and 10.2 conflict on this case, and the specification must settle it first. Both causes were found after this version was tested and are not fixed in it. An end woken this way also runs the 8-sequence wake training while the far end runs its 64-sequence retrain, which sections 9.3 and 10.2 do not settle. |
+| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors are expected failures. At LANES 8 and 16 they failed at seed 1 before this version, because a responder in IDLE_ENTRY that is woken by the far end's retrain keeps IDLE_ACK wanted through WAKE, so a stale IDLE_ACK goes out after the CREDIT burst, and its WIDTH_REQ (LANES 8) or held data (LANES 16) follows it. Section 9.1 repeats IDLE_ACK only until the responder leaves IDLE_ENTRY, and a far end asking again would take the stale answer. At LANES 4 a RETRAIN_REQ arrived after the countdown headers of a widening had placed the switch flit, and the switch slot went out at the old width carrying RETRAIN. Section 8.4 now holds such a retrain until the switch flit, and the LANES 4 run passes at seed 1 on this version (`retrain_in_countdown` covers the case). The LANES 8 and 16 cause is not fixed in this version, and those runs were not repeated on it. An end woken this way also runs the 8-sequence wake training while the far end runs its 64-sequence retrain, which sections 9.3 and 10.2 do not settle. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Six units passed at earlier commits and keep their rows. Port delays are now referred to a flop's clock arrival, so an input-fed flop is no longer held to the whole insertion delay, and jj_rx_unpack and jj_replay_buf pass clock tree synthesis with no or few hold repairs (jj_replay_buf had failed there, the first attempt). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
 | Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
@@ -105,7 +105,8 @@ The items below are open in this version. Each has its reason.
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. A sequence under way when the conditions come true does not count. `training_sequences` checks TRAIN and RETRAIN exactly on the wire, and WAKE only against a lower bound on when the far ALIGNED mark arrived. |
-| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. By reading, a WIDTH_REQ for a wider width that arrives while an earlier grant waits to be sent can let that grant go out before the returning lanes are aligned. No test reaches this case. |
+| Idle request at a retrain | In jj_idle_ctl a retrain that drops an idle request in the cycle after its drain completes clears the mode at once and request_want one cycle later, so the checker `request_after_drain` fires and the IDLE_REQ can still be loaded for the header stamp in RETRAIN. `test_hunt_apb_storm_long` at LANES 4 and seed 1 hit this on an intermediate version of the retrain hold (RETRAIN_REQ at end a in cycle 16,297, drop at end b in cycle 16,333) and passes on this version, whose timing no longer meets it. Clearing request_want on the drop as well removed it in that run. No directed test covers it. |
+| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. |
 | Coverage of functions | Verilator 5.052 records no hit for an arm of a function whose only statement is a return (`window_of`, `own_depth`, `width_clamp`, `gf_mul`), although the tests run it, so those arms stay listed as misses and set the lowest unit figures. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
 | Counters after lost lanes and a cut flit | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. The specification now counts a transmitted flit at its first word slot, so a flit cut by LINK_EN = 0 counts, and `test_hunt_link_en_toggle` still accepts up to one more count for each cut flit rather than the exact figure. |
 | Reorder release wait | A run of arrivals to one reorder half keeps its skid full, and a half with a full skid is not read, so the oldest stored flit can wait up to about DEPTH/2 cycles for release. The specification gives no bound for this. |
