@@ -11,8 +11,8 @@ interface jj_ctl_msg_if;
   logic      [CTL_ARG_BITS-1:0] req_arg;
   logic                         req_ready;
 
-  // Width switch countdown under way, from the take of the flit before
-  // countdown 31 until the take of the switch flit
+  // Width switch countdown under way, from the cycle after the take that
+  // starts it up to the take of the switch flit
   logic                         countdown;
 
   modport pm(output req_valid, output req_type, output req_arg, input req_ready, input countdown);
