@@ -76,7 +76,8 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     decision, no WIDTH_REQ while a returning lane
                                                     lacks its trained mark, ALIGNED clear while no
                                                     far training word has arrived, no IDLE_ACK
-                                                    after a responder in IDLE_ENTRY is woken
+                                                    after a responder in IDLE_ENTRY is woken, an
+                                                    own and a far retrain held through a countdown
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -196,9 +197,14 @@ width_grants_lost          Every WIDTH_GRANT of a widening from x8 or a narrowin
                            retrain, the far receiver drops its grant, an idle request
                            is then accepted and the change is made after the wake
 width_lane_down_countdown  An active lane lost at countdown 20 at x16. The switch         Written
-                           completes or is cut by the far end's retrain, with one
-                           switch flit, both ends at x4 and the receive counters
+                           completes before the far end's retrain takes effect, with
+                           one switch flit, both ends at x4 and the receive counters
                            without the flits of the lost lane
+width_grant_waits          End b's WIDTH_GRANT of a narrowing from x8 waits behind its   Written
+                           own countdown at x2 while end a gives it up and asks for
+                           x16. Each grant of end b goes out with the receive lanes of
+                           its own width only, and the x16 grant only once the
+                           returning lanes are up
 width_auto                 AUTO_WIDTH stepping down one width at a time with no load     Written
                            and up again under full load
 idle_wake                  Idle entry and exit under random light traffic, woken by a    Written
@@ -244,7 +250,8 @@ retrain                    CRC-failure bursts one under and one over CRC_THRESHO
                            silent far end until HEALTH_TIMEOUT, RETRAIN_REQ at either
                            end, at both at once and with the RETRAIN message lost, a
                            lost lane, a retrain during a selective retry, a go-back
-                           walk, a width countdown and at window full, and a burst from
+                           walk, a width countdown (held until the switch flit) and at
+                           window full, and a burst from
                            the last data flits on, whose walk resends them after the
                            drain and the settling time. Each checks delivery, SEQ, ACK
                            and credits across the retrain, TX_SEQ, RX_SEQ and
@@ -253,6 +260,13 @@ retrain                    CRC-failure bursts one under and one over CRC_THRESHO
                            sequences within TRAIN_TIMEOUT with phy_wake_req high, and
                            both ends ACTIVE. Long runs repeat eight of them with lane
                            skew and bit offsets.
+retrain_in_countdown       At LANES 4, RETRAIN_REQ in a widening from x2, at the         Written
+                           transmitting end once countdown 31 or 8 is on the wire and
+                           at the receiving end once countdown 16 has placed the switch
+                           flit. One switch flit at x4, training after it at x4, the
+                           RETRAIN message from the requesting end only and after the
+                           switch flit, both widths and SWITCH_SEQ at both ends, one
+                           RETRAINS at each end and the checks of retrain
 training_sequences         Whole training sequences on the wire of both directions at    Written
                            bring-up, in a RETRAIN under traffic and in a WAKE, with
                            lane skew and bit offsets. At least 64 (8 in the wake)
@@ -382,7 +396,7 @@ hunt_reorder_release       DEPTH 256 at both ends, one data flit and its first r
                            and the held ones follow in consecutive cycles
 =========================  ============================================================  ==================
 
-Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
+Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel accepts the null flits with SEQ 0 that follow a link-down. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable, a countdown on the wire that anything but a link-down cuts short, and a retrain whose training starts before the switch flit. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
 
 The corner cases of the requirements map to tests as listed in the table below.
 

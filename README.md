@@ -107,7 +107,8 @@ The items below are open in this version. Each has its reason.
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. `retrain_reaches_entry` checks the 64 of a retraining end exactly on the wire, and the 8 of the end woken against it only to within one sequence, because the ports do not show when the far ALIGNED mark has crossed lane receive. `training_sequences` checks TRAIN, RETRAIN and WAKE against lower bounds. |
-| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. By reading, a WIDTH_REQ for a wider width that arrives while an earlier grant waits to be sent can let that grant go out before the returning lanes are aligned. No test reaches this case. |
+| Idle request at a retrain | In jj_idle_ctl a retrain that drops an idle request in the cycle after its drain completes clears the mode at once and request_want one cycle later, so the checker `request_after_drain` fires and the IDLE_REQ can still be loaded for the header stamp in RETRAIN. `test_hunt_apb_storm_long` at LANES 4 and seed 1 hit this on an intermediate version of the retrain hold (RETRAIN_REQ at end a in cycle 16,297, drop at end b in cycle 16,333) and passes on this version, whose timing no longer meets it. Clearing request_want on the drop as well removed it in that run. No directed test covers it. |
+| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. |
 | Coverage | `window_of`, `own_depth`, `width_clamp` and `gf_mul` now have one return, so Verilator 5.052 records their arms, and the reasons that named the return arms are removed. The coverage figures of section 3 were measured before this change and have not been measured again. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
 | Counters after lost lanes and a cut flit | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. The specification now counts a transmitted flit at its first word slot, so a flit cut by LINK_EN = 0 counts, and `test_hunt_link_en_toggle` still accepts up to one more count for each cut flit rather than the exact figure. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
