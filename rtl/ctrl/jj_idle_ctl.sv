@@ -235,7 +235,7 @@ module jj_idle_ctl
 
   // IDLE_REQ repeat
   always_ff @(posedge clk) begin
-    if (rst || mode != MODE_ASK) begin
+    if (rst || drop || mode != MODE_ASK) begin
       request_want <= 1'b0;
       repeat_timer <= '0;
     end else if (request_done) begin
