@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6, T8 and T9 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -168,6 +168,20 @@ T7   End b's WIDTH_GRANT of a narrowing waits        Medium    A WIDTH_REQ for a
      naming a width b was no longer ready for. A
      grant not yet handed to the stamp would have
      taken the new width before the lanes aligned.
+T8   End b retrains, end a joins and completes       High      A far training word after the far end's       Top-level test hunt_second_retrain at LANES
+     first, and RETRAIN_REQ is written at a as it              first flit, while the end still trains, is a  16, with long runs at 8 and 4. Long run
+     completes. a sends one or two flits and then              new far training. The end drops that first    hunt_apb_storm at LANES 4, seed 5.
+     trains again. b takes them as a's first flit,             flit and takes the far end's first flit
+     completes, and retrains on a's training words,            again after it, so it starts no retrain on
+     and a does the same to b, so the ends retrain             that training once its own completes.
+     each other for ever with no delivery (long run
+     hunt_apb_storm).
+T9   End a enters RETRAIN while end b narrows,       Medium    A receiver that starts a retrain keeps a      Top-level test hunt_retrain_far_switch at
+     before b's switch flit reaches it. a dropped              granted change until the far training words   LANES 16, with long runs at 8 and 4.
+     its receive change with the retrain, so the               arrive (row T6), so it takes the switch flit
+     flits from b's switch flit to b's training                and the flits after it at the new width.
+     words were framed at the old width and counted
+     in DROPPED (long run hunt_apb_storm).
 U1   DEPTH-1 flits are held behind a hole and the    Medium    Release reads go before skid writes, and      Reorder unit tests
      hole is filled while arrivals go on. A run of             each half has a skid of four entries that a   full_hold_released_per_cycle and
      arrivals to one reorder half kept its                     read can take a flit from. The reads of the   held_run_with_same_half_fills at DEPTH 64,

@@ -485,7 +485,7 @@ The same training procedure brings the link up (state TRAIN), retrains it (RETRA
 
 An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. The end's health timer then starts a retrain, the LIVE values differ, and the resulting link-down starts both ends training again.
 
-A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit.
+A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit. A far training word on an active receive lane after the far end's first flit, while this end still trains, shows that the far end has started a new training. The end then drops that first flit, and the far end's first flit is taken again after the new training, so the end starts no retrain on that training once its own completes. Two ends that retrain one after the other therefore complete in turn and never retrain each other again.
 
 The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them. The gap is widest when an end in WAKE faces a far end in RETRAIN, where the woken end can run flits for about 56 sequences before the far end completes.
 
