@@ -272,8 +272,8 @@ training_sequences         Whole training sequences on the wire of both directio
                            lane skew and bit offsets. At least 64 (8 in the wake)
                            sequences whose every word carries ALIGNED = 1, and in the
                            wake start after the far ALIGNED mark can have arrived
-countdown_retrain          Each retrain cause during a width change of end a under       Written, an
-                           traffic, narrowing and widening in turn: RETRAIN_REQ at end   expected failure
+countdown_retrain          Each retrain cause during a width change of end a under       Written
+                           traffic, narrowing and widening in turn: RETRAIN_REQ at end
                            a, RETRAIN_REQ at end b, CRC failures towards end a up to
                            CRC_THRESHOLD, and a receive lane of end a lost for 300
                            cycles. Each cause at countdown 31, 16 and 1 and at the
@@ -335,14 +335,14 @@ hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both end
                            Delivery, counters, credits, widths and interrupts, the
                            width and idle monitors, no link-down, and RETRAINS at most
                            the requests plus the CRC-failure bursts
-hunt_retrain_far_switch    End b narrows to half of LANES under full load both ways,     Written, an
-                           and end a is told to retrain at four countdown values of b,   expected failure
+hunt_retrain_far_switch    End b narrows to half of LANES under full load both ways,     Written
+                           and end a is told to retrain at four countdown values of b,
                            so that a is in RETRAIN when b's switch flit and the flits
                            after it arrive, ahead of b's training words. DROPPED at a
                            stays 0 and the counters match the channel model, at LANES
                            16, with long runs at 8 and 4
-hunt_second_retrain        RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written, an
-                           a written at seven offsets around the end of a's retrain,     expected failure
+hunt_second_retrain        RETRAIN_REQ at end b under traffic, then RETRAIN_REQ at end   Written
+                           a written at seven offsets around the end of a's retrain,
                            while b, which asked first and counts more sequences, still
                            trains. At most one more retrain at a within 3,000 cycles,
                            both ends ACTIVE, delivery and counters, at LANES 16, with

@@ -16,9 +16,7 @@ def run(testcase, lanes, **env):
                    extra_env={key: str(value) for key, value in env.items()})
 
 
-# A trigger from countdown 31 on drops the countdown at once or sends the
-# switch slot at the old width, so 13 of the 16 cases of each build fail
-@pytest.mark.xfail(strict=False, reason="a retrain trigger inside a countdown is not held until the switch flit")
+# Each retrain cause at countdown 31, 16, 1 and on the switch flit
 @pytest.mark.parametrize("lanes", [16, 8, 4])
 def test_countdown_retrain(lanes):
     run("countdown_retrain", lanes)

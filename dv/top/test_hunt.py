@@ -43,15 +43,11 @@ def test_hunt_apb_storm_4():
     run("hunt_apb_storm", BUILD_4, seed=3)
 
 
-@pytest.mark.xfail(strict=False, reason="an end that enters RETRAIN before the far end's switch flit reaches it "
-                   "drops the flits from that switch flit to the far training words and counts them in DROPPED")
 @pytest.mark.parametrize("build", NARROW_LONG)
 def test_hunt_retrain_far_switch(build):
     run("hunt_retrain_far_switch", build)
 
 
-@pytest.mark.xfail(strict=False, reason="each end takes the flits that the other sends between its two trainings as "
-                   "its first flit and retrains on the training words after them, so the ends retrain each other")
 @pytest.mark.parametrize("build", NARROW_LONG)
 def test_hunt_second_retrain(build):
     run("hunt_second_retrain", build)
