@@ -263,7 +263,7 @@ module jj_width_ctl
 
   // WIDTH_REQ repeat and the limit on a grant, counted from the first request
   always_ff @(posedge clk) begin
-    if (rst || tx_state != TX_REQ) begin
+    if (rst || tx_drop || tx_state != TX_REQ) begin
       request_want  <= 1'b0;
       request_timer <= '0;
       grant_timer   <= '0;
