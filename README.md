@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured by the make target named in each row, on this version, except the protocol models and the synthesis row, which were run on the previous version. The models have not changed since, and the RTL has, so the synthesis row is not a result of this version. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row. The `make measure`, `make coverage` and `make model` rows were measured on the previous version (commit a4b1f78), and `make measure` and `make coverage` have not been run on this one, whose RTL differs in the retrain hold of a width countdown, the idle and width request clears, the reorder release path and the scan enable. The synthesis row is older still. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -75,7 +75,7 @@ The figures below were measured by the make target named in each row, on this ve
 | Cycles in SLEEP at light load, IDLE_EN set, one 128-byte packet every 1,000 to 8,000 cycles | no target | 52.6% | `make measure` |
 | Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 195 cycles mean, 254 cycles max (own lanes enabled 12, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 160, last training word to the flit 5) | `make measure` |
 | Setup and hold slack at 533 MHz, slow corner, whole `jj_dll` at 16-256-4 with its RAM macros, previous version | met | setup 48.1 ps, hold 13.0 ps, 683,017 cells with 64 macros | `make synth` |
-| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, jj_replay_buf, jj_rx_unpack and jj_fec_dec failed at earlier commits (the first two now pass clock tree synthesis on hold), 4 units and 5 parts not laid out (`syn/README.rst`, section 9) | `make pnr` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits. jj_replay_buf misses after three attempts (global routing congestion at a4b1f78), jj_rx_unpack was stopped for memory in detailed routing at a4b1f78, jj_fec_dec failed at an earlier commit, and 4 units and 5 parts are not laid out (`syn/README.rst`, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 90.6% of lines (replay and retry) and 92.3% of branches (common), whole design 99.2% and 98.3% | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs). The earlier set of 21, with a bounded reorder check in place of the reorder proof and its cover run, passed in 218 s on 4 jobs. The reorder proof at DEPTH 64 and its cover run pass in 119 s and 91 s on one job | `make formal` |
@@ -101,15 +101,17 @@ The items below are open in this version. Each has its reason.
 | Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors are expected failures. At LANES 4 the run fails at seed 1, because a RETRAIN_REQ arrives after the countdown headers of a widening have placed the switch flit, the countdown is dropped at once, and the switch slot goes out at the old width carrying RETRAIN, which the far end frames at the new width. Sections 8.4 and 10.2 conflict on this case, and the specification must settle it first. The stale IDLE_ACK that failed the runs at LANES 8 and 16 is fixed (Juja-DLL Design Review, row T4), and both runs pass at seed 1, so the LANES 4 cause alone keeps the expected-failure mark. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The units and parts whose runs had not ended when this version was cut are listed as not laid out, and no unit has been laid out on the RTL of this version. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4, and by 1.4 ps now that it is the ICG cell alone (`make synth-u_datapath_gate.4-64-4`), from its clock input to its output port. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
+| Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 has not been run on this version, so setup and hold of the final RTL at full size are not shown. The reorder buffer, whose release path changed most, was synthesized alone at 16-256-4 (`make synth-u_reorder_buf.16-256-4`, commit 9f52073): 91,429 cells with 32 macros, setup slack 78.2 ps and hold slack 39.8 ps at the slow corner, 454.2 ps and 28.2 ps at the fast corner, and hold met at every macro pin (34.4 ps at the fast corner). Its skids add about 11,600 flops at that build. |
 | Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run by hand, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. `retrain_reaches_entry` checks the 64 of a retraining end exactly on the wire, and the 8 of the end woken against it only to within one sequence, because the ports do not show when the far ALIGNED mark has crossed lane receive. `training_sequences` checks TRAIN, RETRAIN and WAKE against lower bounds. |
+| Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. Its health timer runs from its entry to ACTIVE, so a HEALTH_TIMEOUT below that time retrains it again. The specification does not require HEALTH_TIMEOUT to exceed a 64-sequence training. The reset value of 4,096 cycles is safe, and no test uses a smaller one. |
 | Idle request at a retrain | In jj_idle_ctl a retrain that dropped an idle request in the cycle after its drain completed cleared the mode at once and the IDLE_REQ want one cycle later, so the checker `request_after_drain` fired in one long storm run of an intermediate version. The want is now cleared on the drop as well. No directed test reaches that cycle, and the long storm runs of this version did not hit it. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. |
-| Coverage | `window_of`, `own_depth`, `width_clamp` and `gf_mul` now have one return, so Verilator 5.052 records their arms, and the reasons that named the return arms are removed. The coverage figures of section 3 were measured before this change and have not been measured again. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
+| Coverage | `window_of`, `own_depth`, `width_clamp` and `gf_mul` now have one return, so Verilator 5.052 records their arms, and the reasons that named the return arms are removed. The coverage figures of section 3 were measured on the previous version with `make test` alone. `make coverage` of this version, and its merge with `make long`, have not been run outside CI, so the per-unit figures of this version are those that CI reports. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
