@@ -6,6 +6,7 @@
 
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -50,6 +51,76 @@ def count_cells(netlists):
     return cells, macros
 
 
+def clock_gates():
+    """Clock gates of the sequential library.
+
+    Yosys models every flop and latch of the library from its ff or latch
+    group, but skips the clock gates, whose state is a statetable.
+    """
+    sequential = next(name for name in gls.LIBRARIES if "_SEQ_" in name)
+    library = (gls.PLATFORM / "lib" / "NLDM" / sequential).read_text()
+    starts = [(match.start(), match.group(1)) for match in re.finditer(r"\bcell\s*\(\s*(\w+)\s*\)", library)]
+    return [name for (start, name), (end, _) in zip(starts, starts[1:] + [(len(library), None)])
+            if "clock_gating_integrated_cell" in library[start:end]]
+
+
+# Transparent while CLK is low, as the statetable of the library says
+CLOCK_GATE_MODEL = """module {name} (
+    output GCLK,
+    input  CLK,
+    input  ENA,
+    input  SE
+);
+  reg IQ;
+  always @* if (!CLK) IQ = ENA | SE;
+  assign GCLK = CLK & IQ;
+endmodule
+"""
+
+# Loads of one clock branch
+BRANCH_LOADS = 128
+
+
+def branch_clocks(netlist):
+    """Drive the clock pins of the kept cells through one buffer per branch.
+
+    Icarus walks the whole connection list of a net each time it joins or
+    drops a port or a temporary net on it, so the elaboration of a net with
+    N loads costs N squared, and a clock net has tens of thousands. The
+    buffers are zero-delay gates, so every flop still samples its D before
+    any nonblocking update.
+    """
+    text = netlist.read_text()
+    pin = re.compile(r"^(\s+\.(?:CLK|clk)\()([^()]+?)(\),?)$", re.MULTILINE)
+    loads = {}
+    for match in pin.finditer(text):
+        loads[match.group(2)] = loads.get(match.group(2), 0) + 1
+    large = {net: serial for serial, net in enumerate(sorted(net for net, count in loads.items()
+                                                             if count > BRANCH_LOADS))}
+    seen = dict.fromkeys(large, 0)
+
+    def branch(match):
+        net = match.group(2)
+        if net not in large:
+            return match.group(0)
+        index = seen[net] // BRANCH_LOADS
+        seen[net] += 1
+        return f"{match.group(1)}clock_branch_{large[net]}_{index}{match.group(3)}"
+
+    text = pin.sub(branch, text)
+    wires, buffers = [], []
+    for net, serial in large.items():
+        for index in range(-(-seen[net] // BRANCH_LOADS)):
+            wires.append(f"  wire clock_branch_{serial}_{index};\n")
+            buffers.append(f"  buf u_clock_branch_{serial}_{index} (clock_branch_{serial}_{index}, {net});\n")
+
+    # Icarus wants every net declared before its first use
+    header = re.search(r"^module jj_dll_gate\b.*?;\n", text, re.MULTILINE | re.DOTALL).end()
+    end = text.index("endmodule", header)
+    netlist.write_text(text[:header] + "".join(wires) + text[header:end] + "".join(buffers) + text[end:])
+    return {net: count for net, count in loads.items() if net in large}
+
+
 def write_wrapper(gate, build):
     """jj_dll with its RTL ports around the netlist.
 
@@ -69,36 +140,59 @@ def write_wrapper(gate, build):
 
 
 def prepare(build):
-    """Flat netlist of jj_dll with cell functions, macro model and wrapper."""
+    """Netlists of jj_dll with cell functions, cell and macro models, wrapper.
+
+    Every cell becomes its Liberty function. The netlist for Icarus keeps
+    the flops and latches as instances of one module per cell type, because
+    Icarus looks a signal of a process up by a linear search of its module,
+    so a process in a module of 400,000 signals costs as much as the module
+    is large. Verilator inlines small modules, and its inlining decision
+    walks every instance of a module for each instance, so its netlist is
+    flattened completely.
+    """
     netlists = unit_netlists(build)
     gate = BUILD_DIR / "gls-top" / build
-    gate.mkdir(parents=True, exist_ok=True)
-    for old in gate.glob("*.v"):
-        old.unlink()
+    (gate / "icarus").mkdir(parents=True, exist_ok=True)
+    for old in [*gate.glob("*.v"), gate / "icarus" / "netlist.v"]:
+        old.unlink(missing_ok=True)
 
-    libraries = " ".join(str(gls.PLATFORM / "lib" / "NLDM" / name) for name in gls.LIBRARIES)
+    (gate / "cells.v").write_text("\n".join(CLOCK_GATE_MODEL.format(name=name) for name in clock_gates()))
+    (gate / "macro.v").write_text(gls.MACRO_MODEL)
+
+    combinational = " ".join(str(gls.PLATFORM / "lib" / "NLDM" / name) for name in gls.LIBRARIES if "_SEQ_" not in name)
+    sequential = " ".join(str(gls.PLATFORM / "lib" / "NLDM" / name) for name in gls.LIBRARIES if "_SEQ_" in name)
     macro_lib = gls.PLATFORM / "lib" / "NLDM" / "fakeram7_64x256.lib"
     script = f"""
-read_liberty -ignore_miss_func {libraries}
+read_liberty -ignore_miss_func {combinational}
+read_liberty -ignore_miss_func -setattr keep_hierarchy {sequential}
 read_liberty -lib {macro_lib}
+read_verilog -lib {gate / "cells.v"}
 read_verilog {" ".join(str(path) for path in netlists)}
 hierarchy -check -top jj_dll
 flatten
+hierarchy -top jj_dll
 opt_clean -purge
 rename jj_dll jj_dll_gate
+write_verilog -noattr {gate / "icarus" / "netlist.v"}
+setattr -mod -unset keep_hierarchy *
+flatten
+hierarchy -top jj_dll_gate
+opt_clean -purge
 write_verilog -noattr {gate / "netlist.v"}
 """
     (gate / "flatten.ys").write_text(script)
-    start = time.time()
-    subprocess.run(["yosys", "-q", "-l", str(gate / "yosys.log"), "-s", str(gate / "flatten.ys")],
-                   check=True, env={**os.environ, "TMPDIR": "/tmp"}, stdout=subprocess.DEVNULL)
-    (gate / "macro.v").write_text(gls.MACRO_MODEL)
+    rc, seconds, cpu, peak = timed(["yosys", "-q", "-l", "yosys.log", "-s", "flatten.ys"], gate / "flatten.log", gate)
+    if rc:
+        raise SystemExit(f"netlist_sim: Yosys failed, see {gate / 'yosys.log'}")
+    branched = branch_clocks(gate / "icarus" / "netlist.v")
 
     write_wrapper(gate, build)
     (gate / "unit").write_text("jj_dll\n")
 
     cells, macros = count_cells(netlists)
-    summary = f"build {build}\ncells {cells}\nmacros {macros}\nflatten_s {time.time() - start:.0f}\n"
+    summary = (f"build {build}\ncells {cells}\nmacros {macros}\n"
+               f"flatten_s {seconds:.0f}\nflatten_cpu_s {cpu:.0f}\nflatten_mb {peak}\n"
+               + "".join(f"clock {net.strip()} {count}\n" for net, count in sorted(branched.items())))
     (gate / "summary").write_text(summary)
     print(summary, end="")
     return gate
@@ -119,15 +213,17 @@ DATA_PORTS = {
     "phy_tx_data": "phy_tx_lane_en",
     "apb_prdata": "apb_pready",
 }
-CONTROL_PORTS = ["tx_tready", "tx_credits", "rx_tvalid", "phy_tx_lane_en", "phy_wake_req",
-                 "phy_rx_lane_en", "apb_pready", "apb_pslverr", "irq"]
+CLOCK_PORTS = ["core_clk", "apb_clk", "core_rst_n", "apb_rst_n"]
+
+# Inputs that idle high. Every other input idles low, which also holds a
+# test input such as a scan enable in functional mode.
+IDLE_HIGH = ["rx_tready", "phy_tx_strobe"]
 
 RESET_BENCH = """`timescale 1ps / 1ps
 
 module jj_reset_tb;
 
   localparam integer LANES = {lanes};
-  localparam integer CLASSES = {classes};
   localparam integer RESET_CYCLES = {reset_cycles};
   localparam integer CHECK_CYCLES = {check_cycles};
 
@@ -140,81 +236,11 @@ module jj_reset_tb;
   always #938 core_clk = ~core_clk;
   always #2667 apb_clk = ~apb_clk;
 
-  // Idle inputs
-  reg  [        2047:0] tx_tdata = 0;
-  reg  [          15:0] tx_tkeep = 0;
-  reg  [          15:0] tx_tsop = 0;
-  reg                   tx_tvalid = 0;
-  reg                   tx_wake = 0;
-  reg                   rx_tready = 1'b1;
-  reg  [CLASSES*7-1:0]  rx_credit_release = 0;
-  reg                   phy_tx_strobe = 1'b1;
-  reg  [LANES*128-1:0]  phy_rx_data = 0;
-  reg                   phy_rx_valid = 0;
-  reg  [    LANES-1:0]  phy_rx_lane_up = 0;
-  reg                   phy_wake_det = 0;
-  reg                   apb_psel = 0;
-  reg                   apb_penable = 0;
-  reg                   apb_pwrite = 0;
-  reg  [          11:0] apb_paddr = 0;
-  reg  [          31:0] apb_pwdata = 0;
-
-  // Outputs
-  wire                  tx_tready;
-  wire [CLASSES*10-1:0] tx_credits;
-  wire [        2047:0] rx_tdata;
-  wire [          15:0] rx_tkeep;
-  wire [          15:0] rx_tsop;
-  wire [          31:0] rx_tclass;
-  wire                  rx_tabort;
-  wire                  rx_tvalid;
-  wire [LANES*128-1:0]  phy_tx_data;
-  wire [    LANES-1:0]  phy_tx_lane_en;
-  wire                  phy_wake_req;
-  wire [    LANES-1:0]  phy_rx_lane_en;
-  wire [          31:0] apb_prdata;
-  wire                  apb_pready;
-  wire                  apb_pslverr;
-  wire                  irq;
+  // Idle inputs and outputs
+{ports}
 
   jj_dll_gate u_dut (
-      .core_clk(core_clk),
-      .core_rst_n(core_rst_n),
-      .apb_clk(apb_clk),
-      .apb_rst_n(apb_rst_n),
-      .tx_tdata(tx_tdata),
-      .tx_tkeep(tx_tkeep),
-      .tx_tsop(tx_tsop),
-      .tx_tvalid(tx_tvalid),
-      .tx_tready(tx_tready),
-      .tx_credits(tx_credits),
-      .tx_wake(tx_wake),
-      .rx_tdata(rx_tdata),
-      .rx_tkeep(rx_tkeep),
-      .rx_tsop(rx_tsop),
-      .rx_tclass(rx_tclass),
-      .rx_tabort(rx_tabort),
-      .rx_tvalid(rx_tvalid),
-      .rx_tready(rx_tready),
-      .rx_credit_release(rx_credit_release),
-      .phy_tx_data(phy_tx_data),
-      .phy_tx_strobe(phy_tx_strobe),
-      .phy_tx_lane_en(phy_tx_lane_en),
-      .phy_wake_req(phy_wake_req),
-      .phy_rx_data(phy_rx_data),
-      .phy_rx_valid(phy_rx_valid),
-      .phy_rx_lane_en(phy_rx_lane_en),
-      .phy_rx_lane_up(phy_rx_lane_up),
-      .phy_wake_det(phy_wake_det),
-      .apb_psel(apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite(apb_pwrite),
-      .apb_paddr(apb_paddr),
-      .apb_pwdata(apb_pwdata),
-      .apb_prdata(apb_prdata),
-      .apb_pready(apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .irq(irq)
+{connections}
   );
 
   // ==========================================================================
@@ -330,41 +356,76 @@ endmodule
 """
 
 
-def reset_bench(build):
-    lanes, _, classes = (int(value) for value in build.split("-"))
-    control = "\n".join(f'      if (^{port} === 1\'bx) report("{port}", cycle - release_cycle);' for port in CONTROL_PORTS)
+def netlist_ports(netlist):
+    """Direction and width of every port of jj_dll_gate, in header order."""
+    ports = {}
+    declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\\?\S+)\s*;")
+    with open(netlist) as lines:
+        inside = False
+        for line in lines:
+            if line.startswith("module jj_dll_gate"):
+                inside = True
+            elif inside and line.startswith("endmodule"):
+                break
+            elif inside:
+                match = declaration.match(line)
+                if match:
+                    width = int(match.group(2)) - int(match.group(3)) + 1 if match.group(2) else 1
+                    ports[match.group(4)] = (match.group(1), width)
+    return ports
+
+
+def reset_bench(build, ports):
+    lanes = int(build.split("-")[0])
+    declarations = []
+    for port, (direction, width) in ports.items():
+        if port in CLOCK_PORTS:
+            continue
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        if direction == "input":
+            level = f"1'b{int(port in IDLE_HIGH)}"
+            declarations.append(f"  reg  {vector}{port} = {level if width == 1 else f'{{{width}{{{level}}}}}'};")
+        else:
+            declarations.append(f"  wire {vector}{port};")
+    connections = ",\n".join(f"      .{port}({port})" for port in ports)
+    controls = [port for port, (direction, _) in ports.items()
+                if direction == "output" and port not in DATA_PORTS]
+    control = "\n".join(f'      if (^{port} === 1\'bx) report("{port}", cycle - release_cycle);' for port in controls)
     data = "\n".join(f'        if (^{port} === 1\'bx) report("{port}", cycle - release_cycle);'
                      for port, valid in DATA_PORTS.items() if valid == "rx_tvalid")
-    return RESET_BENCH.format(lanes=lanes, classes=classes, reset_cycles=RESET_CYCLES,
+    return RESET_BENCH.format(lanes=lanes, reset_cycles=RESET_CYCLES,
+                              ports="\n".join(declarations), connections=connections,
                               check_cycles=CHECK_CYCLES, control_checks=control, data_checks=data,
                               id_value=ID_VALUE)
 
 
 def timed(command, log, cwd):
-    """Run a command under /usr/bin/time, return seconds and peak memory in MB."""
+    """Run a command under /usr/bin/time, return its seconds, CPU seconds and peak MB."""
     start = time.time()
     with open(log, "w") as output:
-        result = subprocess.run(["/usr/bin/time", "-f", "PEAK_KB %M", *command], cwd=cwd,
-                                stdout=output, stderr=subprocess.STDOUT)
+        result = subprocess.run(["/usr/bin/time", "-f", "PEAK_KB %M CPU_S %U %S", *command], cwd=cwd,
+                                stdout=output, stderr=subprocess.STDOUT, env={**os.environ, "TMPDIR": "/tmp"})
     seconds = time.time() - start
-    peak = re.findall(r"^PEAK_KB (\d+)", Path(log).read_text(errors="replace"), re.MULTILINE)
-    return result.returncode, seconds, int(peak[-1]) // 1024 if peak else 0
+    usage = re.findall(r"^PEAK_KB (\d+) CPU_S ([\d.]+) ([\d.]+)", Path(log).read_text(errors="replace"), re.MULTILINE)
+    if not usage:
+        return result.returncode, seconds, 0, 0
+    peak, user, system = usage[-1]
+    return result.returncode, seconds, float(user) + float(system), int(peak) // 1024
 
 
 def reset_check(build, gate):
     """Icarus run of the netlist from X through the reset sequence."""
     folder = gate / "icarus"
-    folder.mkdir(exist_ok=True)
-    (folder / "jj_reset_tb.v").write_text(reset_bench(build))
-    compile_rc, compile_s, compile_mb = timed(
-        ["iverilog", "-g2012", "-o", "reset.vvp", "-s", "jj_reset_tb", "jj_reset_tb.v",
-         str(gate / "netlist.v"), str(gate / "macro.v")], folder / "compile.log", folder)
-    print(f"icarus compile: rc {compile_rc}, {compile_s:.0f} s, {compile_mb} MB")
+    (folder / "jj_reset_tb.v").write_text(reset_bench(build, netlist_ports(folder / "netlist.v")))
+    compile_rc, compile_s, compile_cpu, compile_mb = timed(
+        ["iverilog", "-g2012", "-o", "reset.vvp", "-s", "jj_reset_tb", "jj_reset_tb.v", "netlist.v",
+         str(gate / "cells.v"), str(gate / "macro.v")], folder / "compile.log", folder)
+    print(f"icarus compile: rc {compile_rc}, {compile_s:.0f} s ({compile_cpu:.0f} s CPU), {compile_mb} MB")
     if compile_rc:
         raise SystemExit(f"netlist_sim: iverilog failed, see {folder / 'compile.log'}")
-    run_rc, run_s, run_mb = timed(["vvp", "-n", "reset.vvp"], folder / "run.log", folder)
+    run_rc, run_s, run_cpu, run_mb = timed(["vvp", "-n", "reset.vvp"], folder / "run.log", folder)
     text = (folder / "run.log").read_text(errors="replace")
-    print(f"icarus run: rc {run_rc}, {run_s:.0f} s, {run_mb} MB")
+    print(f"icarus run: rc {run_rc}, {run_s:.0f} s ({run_cpu:.0f} s CPU), {run_mb} MB")
     unknown = sorted(set(re.findall(r"^UNKNOWN (\S+)", text, re.MULTILINE)))
     failures = re.findall(r"^FAIL .*", text, re.MULTILINE)
     done = re.search(r"^DONE cycles (\d+) unknowns (\d+)", text, re.MULTILINE)
@@ -372,7 +433,8 @@ def reset_check(build, gate):
         if line.startswith(("UNKNOWN", "FAIL", "READ", "STATE", "DONE", "RELEASED")):
             print(line)
     (folder / "result").write_text(
-        f"compile_s {compile_s:.0f}\ncompile_mb {compile_mb}\nrun_s {run_s:.0f}\nrun_mb {run_mb}\n"
+        f"compile_s {compile_s:.0f}\ncompile_cpu_s {compile_cpu:.0f}\ncompile_mb {compile_mb}\n"
+        f"run_s {run_s:.0f}\nrun_cpu_s {run_cpu:.0f}\nrun_mb {run_mb}\n"
         f"unknown {' '.join(unknown) or '-'}\n")
     if run_rc or not done:
         raise SystemExit(f"netlist_sim: Icarus run did not finish, see {folder / 'run.log'}")
@@ -392,13 +454,17 @@ def link_test(build, gate):
     sys.path.insert(0, str(ROOT / "dv" / "top"))
     os.environ["JJ_GATE"] = str(gate)
     os.environ.setdefault("JJ_BUILD_DIR", str(BUILD_DIR / "gls-top" / build / "sim"))
+    os.environ.setdefault("JJ_BUILD_JOBS", "2")
     import link_build
 
     lanes, depth, classes = (int(value) for value in build.split("-"))
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = usage.ru_utime + usage.ru_stime
     start = time.time()
     link_build.build(lanes, depth, depth, classes)
     built = time.time()
-    print(f"verilator build: {built - start:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"verilator build: {built - start:.0f} s ({usage.ru_utime + usage.ru_stime - cpu:.0f} s CPU)")
     log = link_build.run(LINK_TEST, lanes, depth, depth, classes)
     print(f"{LINK_TEST} passed in {time.time() - built:.0f} s, log {log}")
 
@@ -409,7 +475,7 @@ def main():
     if step not in ("prepare", "reset", "link", "all"):
         raise SystemExit(__doc__)
     gate = BUILD_DIR / "gls-top" / build
-    if step in ("prepare", "all") or not (gate / "netlist.v").is_file():
+    if step in ("prepare", "all") or not (gate / "icarus" / "netlist.v").is_file():
         gate = prepare(build)
 
     # Both checks run even when the first fails
