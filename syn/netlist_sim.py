@@ -121,6 +121,14 @@ def branch_clocks(netlist):
     return {net: count for net, count in loads.items() if net in large}
 
 
+# The tests reach only the testbench through VPI. Both ends share one copy
+# of the netlist rather than each inlining its own.
+VERILATOR_CONTROL = """`verilator_config
+public_flat_rw -module "jj_link_tb" -var "*"
+no_inline -module "jj_dll_gate"
+"""
+
+
 def write_wrapper(gate, build):
     """jj_dll with its RTL ports around the netlist.
 
@@ -153,7 +161,7 @@ def prepare(build):
     netlists = unit_netlists(build)
     gate = BUILD_DIR / "gls-top" / build
     (gate / "icarus").mkdir(parents=True, exist_ok=True)
-    for old in [*gate.glob("*.v"), gate / "icarus" / "netlist.v"]:
+    for old in [*gate.glob("*.v"), *gate.glob("*.vlt"), gate / "icarus" / "netlist.v"]:
         old.unlink(missing_ok=True)
 
     (gate / "cells.v").write_text("\n".join(CLOCK_GATE_MODEL.format(name=name) for name in clock_gates()))
@@ -188,6 +196,7 @@ write_verilog -noattr {gate / "netlist.v"}
 
     write_wrapper(gate, build)
     (gate / "unit").write_text("jj_dll\n")
+    (gate / "verilator.vlt").write_text(VERILATOR_CONTROL)
 
     cells, macros = count_cells(netlists)
     summary = (f"build {build}\ncells {cells}\nmacros {macros}\n"

@@ -70,7 +70,12 @@ def gate_sources(files, gate):
     if len(kept) == len(files):
         raise FileNotFoundError(f"no source of this test defines {unit}")
     netlists = sorted(gate.glob("*.v"))
-    return kept + netlists + [gate / "wrapper.sv"], ["-Wno-fatal"]
+
+    # A folder with a Verilator control file opens only what the file names
+    # to VPI, because a public net of a large netlist is never optimized away
+    controls = sorted(gate.glob("*.vlt"))
+    arguments = ["-Wno-fatal", "--no-public-flat-rw"] if controls else ["-Wno-fatal"]
+    return kept + netlists + [gate / "wrapper.sv"] + controls, arguments
 
 
 def run(
