@@ -72,9 +72,13 @@ def gate_sources(files, gate):
     netlists = sorted(gate.glob("*.v"))
 
     # A folder with a Verilator control file opens only what the file names
-    # to VPI, because a public net of a large netlist is never optimized away
+    # to VPI, because a public net of a large netlist is never optimized away.
+    # Its C++ is compiled without optimization, which takes a third of the
+    # time of the default -Os on a netlist of this size.
     controls = sorted(gate.glob("*.vlt"))
-    arguments = ["-Wno-fatal", "--no-public-flat-rw"] if controls else ["-Wno-fatal"]
+    arguments = ["-Wno-fatal"]
+    if controls:
+        arguments += ["--no-public-flat-rw", "-CFLAGS", "-O0"]
     return kept + netlists + [gate / "wrapper.sv"] + controls, arguments
 
 

@@ -124,9 +124,12 @@ def run(testcase, lanes=16, depth_a=256, depth_b=256, classes=4, seed=None, extr
         plusargs.append(f"+verilator+coverage+file+coverage-{prefix}{safe}.dat")
         env["JJ_COVER_FILE"] = str(folder / f"functional-{prefix}{safe}.json")
     try:
+        # The language is named because cocotb takes it from the last source
+        # otherwise, which is a Verilator control file in a gate-level build
         results = simulator.test(
             test_module=module,
             hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
             build_dir=folder,
             test_dir=folder,
             testcase=testcase,
