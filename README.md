@@ -50,7 +50,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
 | `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
-| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus (about 9 minutes with the netlist link), then both ends of the top-level test `bringup` as that netlist in Verilator, not part of CI |
+| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus (about 8 minutes with the netlist link), then both ends of the top-level test `bringup` as that netlist in Verilator (about 15 minutes and 9.5 GB to verilate, then the C++ compile), not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
@@ -100,7 +100,7 @@ The items below are open in this version. Each has its reason.
 | Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors fail at seed 1 on this version and are expected failures. At LANES 8 and 16 a responder in IDLE_ENTRY that is woken by the far end's retrain keeps IDLE_ACK wanted through WAKE, so a stale IDLE_ACK goes out after the CREDIT burst, and its WIDTH_REQ (LANES 8) or held data (LANES 16) follows it. Section 9.1 repeats IDLE_ACK only until the responder leaves IDLE_ENTRY, and a far end asking again would take the stale answer. At LANES 4 a RETRAIN_REQ arrives after the countdown headers of a widening have placed the switch flit, the countdown is dropped at once, and the switch slot goes out at the old width carrying RETRAIN, which the far end frames at the new width. Sections 8.4 and 10.2 conflict on this case, and the specification must settle it first. Both causes were found after this version was tested and are not fixed in it. An end woken this way also runs the 8-sequence wake training while the far end runs its 64-sequence retrain, which sections 9.3 and 10.2 do not settle. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Six units passed at earlier commits and keep their rows. Port delays are now referred to a flop's clock arrival, so an input-fed flop is no longer held to the whole insertion delay, and jj_rx_unpack and jj_replay_buf pass clock tree synthesis with no or few hold repairs (jj_replay_buf had failed there, the first attempt). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
-| Whole-block netlist (`make gls-top`) | Run at 4-64-4 on the netlist of commit a7fa012, before `jj_clock_gate` is mapped to a clock gate cell and before a scan enable port is added. The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test passed with both ends as the netlist in Verilator, on a build whose C++ compile was finished by hand because it was too slow at `-Os` on the loaded machine. The flow now compiles that C++ without optimization, and that form has not been run to the end. See `syn/README.rst`, section 11. |
+| Whole-block netlist (`make gls-top`) | Run at 4-64-4 on the netlist of commit a7fa012, before `jj_clock_gate` is mapped to a clock gate cell and before a scan enable port is added. The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test passed with both ends as the netlist in Verilator, on a build whose C++ compile was finished by hand because it was too slow at `-Os` on the loaded machine. The flow now compiles that C++ without optimization, and its one run ended in the verilation without a message, so `make gls-top` as committed has not passed end to end. The verilation needs about 9.5 GB of free memory. See `syn/README.rst`, section 11. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, APB crossing and the gate enables. The reorder buffer is checked to 20 steps only, because PDR did not finish in 20 minutes, so its release progress bound is not reached. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant waivers and M66 | M18 and M61 are waived with SymbiYosys proofs from reset (`scripts/mutants.py prove`), run at every DEPTH for M18 and at LANES 4, 8 and 16 for M61. M36 and M48, waived before without proof, are dropped and replaced by M73 and M72. M75, drawn on a new line of the power manager, survives, looks equivalent from reset (a delay flop read only while training runs) and is replaced by M79 without a proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). The register lists of the two proofs are written by hand and fail when a register of the unit changes. |
