@@ -70,7 +70,16 @@ def gate_sources(files, gate):
     if len(kept) == len(files):
         raise FileNotFoundError(f"no source of this test defines {unit}")
     netlists = sorted(gate.glob("*.v"))
-    return kept + netlists + [gate / "wrapper.sv"], ["-Wno-fatal"]
+
+    # A folder with a Verilator control file opens only what the file names
+    # to VPI, because a public net of a large netlist is never optimized away.
+    # Its C++ is compiled without optimization, which takes a third of the
+    # time of the default -Os on a netlist of this size.
+    controls = sorted(gate.glob("*.vlt"))
+    arguments = ["-Wno-fatal"]
+    if controls:
+        arguments += ["--no-public-flat-rw", "-CFLAGS", "-O0"]
+    return kept + netlists + [gate / "wrapper.sv"] + controls, arguments
 
 
 def run(

@@ -51,7 +51,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
 | `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
-| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of one top-level test as that netlist in Verilator, not part of CI |
+| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus (about 8 minutes with the netlist link), then both ends of the top-level test `bringup` as that netlist in Verilator (about 15 minutes and 9.5 GB to verilate, then the C++ compile), not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
@@ -101,8 +101,8 @@ The items below are open in this version. Each has its reason.
 | Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors are expected failures. At LANES 4 the run fails at seed 1, because a RETRAIN_REQ arrives after the countdown headers of a widening have placed the switch flit, the countdown is dropped at once, and the switch slot goes out at the old width carrying RETRAIN, which the far end frames at the new width. Sections 8.4 and 10.2 conflict on this case, and the specification must settle it first. The stale IDLE_ACK that failed the runs at LANES 8 and 16 is fixed (Juja-DLL Design Review, row T4), and both runs pass at seed 1, so the LANES 4 cause alone keeps the expected-failure mark. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The units and parts whose runs had not ended when this version was cut are listed as not laid out, and no unit has been laid out on the RTL of this version. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4, and by 1.4 ps now that it is the ICG cell alone (`make synth-u_datapath_gate.4-64-4`), from its clock input to its output port. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
-| Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 has not been run on this version, so setup and hold of the final RTL at full size are not shown. The reorder buffer, whose release path changed most, was synthesized alone at 16-256-4 (`make synth-u_reorder_buf.16-256-4`, commit 9f52073): 91,429 cells with 32 macros, setup slack 78.2 ps and hold slack 39.8 ps at the slow corner, 454.2 ps and 28.2 ps at the fast corner, and hold met at every macro pin (34.4 ps at the fast corner). Its skids add about 11,600 flops at that build. |
-| Whole-block netlist (`make gls-top`) | Built and not run to completion. The Icarus compile of the 4-64-4 netlist (415,355 cells) had not finished after 25 minutes, so the reset check from X and the two-end `bringup` test on the netlist have not run. The requirement that the synthesized netlist passes one top-level test and leaves reset with every control output known is not shown yet. |
+| Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 has not been run on this version, so setup and hold of the final RTL at full size are not shown. The reorder buffer, whose release path changed most, was synthesized alone at 16-256-4 (`make synth-u_reorder_buf.16-256-4`, commit 9f52073): 91,429 cells with 32 macros, setup slack 78.2 ps and hold slack 39.8 ps at the slow corner, 454.2 ps and 28.2 ps at the fast corner, and hold met at every macro pin (34.4 ps at the fast corner). Its skids add about 11,600 flops at that build. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`, which the whole-block timing of that run met. That path has not been timed again since the power manager was split. |
+| Whole-block netlist (`make gls-top`) | Run at 4-64-4 on the netlist synthesized from commit a7fa012, before `jj_clock_gate` was mapped to the ICG cell and before the scan enable port was added. The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100, in each of three runs. The two-end `bringup` test passed once with both ends as that netlist, in a build whose last 74 C++ files were compiled by hand at -O0 after the make was stopped. The flow as committed (all C++ at -O0) has not yet passed end to end: in its one run Verilator exited without a message after writing its C++, on a machine short of memory. `make gls-top` therefore needs one more run on a quiet machine with at least 10 GB free. The netlist of this version, with the ICG cell and `scan_en`, has not been simulated. See `syn/README.rst`, section 11. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run by hand, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
