@@ -101,10 +101,8 @@ def test_hunt_reorder_release():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="a retrain in a countdown sends the switch slot at the old width (LANES 4, "
-                   "seed 1), a receiver that retrains before the far switch flit drops the flits after it (LANES 8, "
-                   "seed 2, and LANES 4, seed 3), and a second retrain as the first completes sets the ends retraining "
-                   "each other (LANES 4, seed 5)")
+@pytest.mark.xfail(strict=False, reason="kept until every run at LANES 16, 8 and 4 and seeds 1 to 5 passes on one "
+                   "version; the four causes found at those seeds are fixed, and not every run was repeated")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)
