@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured by the make target named in each row. The `make measure`, `make coverage` and `make model` rows were measured on the previous version (commit a4b1f78), and `make measure` and `make coverage` have not been run on this one, whose RTL differs in the retrain hold of a width countdown, the idle and width request clears, the reorder release path and the scan enable. The synthesis row is older still. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row. The `make coverage` and `make formal` rows come from the CI run of commit 8d349b1 of this version, whose later commits change one line of the width control, test marks and documents. The `make measure` and `make model` rows were measured on the previous version (commit a4b1f78), and `make measure` has not been run on this one, whose RTL differs in the retrain hold of a width countdown, the idle and width request clears, the reorder release path and the scan enable. The synthesis row is older still. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -76,9 +76,9 @@ The figures below were measured by the make target named in each row. The `make 
 | Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 195 cycles mean, 254 cycles max (own lanes enabled 12, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 160, last training word to the flit 5) | `make measure` |
 | Setup and hold slack at 533 MHz, slow corner, whole `jj_dll` at 16-256-4 with its RAM macros, previous version | met | setup 48.1 ps, hold 13.0 ps, 683,017 cells with 64 macros | `make synth` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits. jj_replay_buf misses after three attempts (global routing congestion at a4b1f78), jj_rx_unpack was stopped for memory in detailed routing at a4b1f78, jj_fec_dec failed at an earlier commit, and 4 units and 5 parts are not laid out (`syn/README.rst`, section 9) | `make pnr` |
-| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 90.6% of lines (replay and retry) and 92.3% of branches (common), whole design 99.2% and 98.3% | `make coverage` |
-| Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
-| Proofs | decided within the limit of each | 22 runs (proofs and cover runs). The earlier set of 21, with a bounded reorder check in place of the reorder proof and its cover run, passed in 218 s on 4 jobs. The reorder proof at DEPTH 64 and its cover run pass in 119 s and 91 s on one job | `make formal` |
+| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines and 97.4% of branches (power and link manager), whole design 99.9% and 98.9%, in the CI run at commit 8d349b1 | `make coverage` |
+| Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the CI run at commit 8d349b1 | `make coverage` |
+| Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 271 s on 4 jobs, in the CI run at commit 8d349b1 | `make formal` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -111,7 +111,7 @@ The items below are open in this version. Each has its reason.
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. Its health timer runs from its entry to ACTIVE, so a HEALTH_TIMEOUT below that time retrains it again. The specification does not require HEALTH_TIMEOUT to exceed a 64-sequence training. The reset value of 4,096 cycles is safe, and no test uses a smaller one. |
 | Idle request at a retrain | In jj_idle_ctl a retrain that dropped an idle request in the cycle after its drain completed cleared the mode at once and the IDLE_REQ want one cycle later, so the checker `request_after_drain` fired in one long storm run of an intermediate version. The want is now cleared on the drop as well. No directed test reaches that cycle, and the long storm runs of this version did not hit it. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. |
-| Coverage | `window_of`, `own_depth`, `width_clamp` and `gf_mul` now have one return, so Verilator 5.052 records their arms, and the reasons that named the return arms are removed. The coverage figures of section 3 were measured on the previous version with `make test` alone. `make coverage` of this version, and its merge with `make long`, have not been run outside CI, so the per-unit figures of this version are those that CI reports. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
+| Coverage | `window_of`, `own_depth`, `width_clamp` and `gf_mul` now have one return, so Verilator 5.052 records their arms, and the reasons that named the return arms are removed. The coverage figures of section 3 were measured on the previous version with `make test` alone. `make coverage` of this version ran in CI on `make test` alone (section 3), and its merge with `make long` has not been run. A reason for `own_depth` in the reasons file no longer matches an uncovered item and is reported as such. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and no checker asserts that the reorder overflow never fires. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
