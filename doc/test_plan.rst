@@ -328,9 +328,9 @@ hunt_register_race         Counter clears by CNT_CLEAR and by writes, and W1C cl
                            CNT_CLEAR, and irq follows the enabled bit in every cycle.
                            The ports do not show the counting cycle, so a same-cycle
                            race is bounded, not pinned
-hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written, long runs
-                           random times under bursts of traffic with errors and RX       an expected
-                           backpressure, for 8,000 cycles at LANES 16, 8 and 4 (seeds    failure
+hunt_apb_storm             RETRAIN_REQ, SW_WIDTH and IDLE_EN written at both ends at     Written
+                           random times under bursts of traffic with errors and RX
+                           backpressure, for 8,000 cycles at LANES 16, 8 and 4 (seeds
                            1, 2 and 3), with long runs of 30,000 cycles at each width.
                            Delivery, counters, credits, widths and interrupts, the
                            width and idle monitors, no link-down, and RETRAINS at most

@@ -101,8 +101,6 @@ def test_hunt_reorder_release():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="kept until every run at LANES 16, 8 and 4 and seeds 1 to 5 passes on one "
-                   "version; the four causes found at those seeds are fixed, and not every run was repeated")
 @pytest.mark.parametrize("build", LANE_BUILDS)
 def test_hunt_apb_storm_long(build):
     run("hunt_apb_storm", build, JJ_CYCLES=30000)

@@ -79,6 +79,7 @@ The figures below were measured by the make target named in each row. The `make 
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines and 97.4% of branches (power and link manager), whole design 99.9% and 98.9%, in the CI run at commit 8d349b1 | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the CI run at commit 8d349b1 | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 271 s on 4 jobs, in the CI run at commit 8d349b1 | `make formal` |
+| Software-request storms, 30,000 cycles, LANES 16, 8 and 4, seeds 1 to 5 | every run passes | 15 of 15 pass on the RTL of this version (`test_hunt_apb_storm_long`, run with JJ_SEED) | `make long` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -98,7 +99,6 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Software requests under traffic (`test_hunt_apb_storm_long`) | The long runs that write RETRAIN_REQ, SW_WIDTH and IDLE_EN at random times under traffic with errors keep their expected-failure mark until every run at LANES 16, 8 and 4 and seeds 1 to 5 passes on one version. On the version before the fixes of this one, 11 of those 15 runs passed once the stale IDLE_ACK was fixed (Juja-DLL Design Review, row T4). The other four failed on a retrain in a countdown (LANES 4, seed 1, row T6), a receiver that retrained before the far switch flit (LANES 8, seed 2, and LANES 4, seed 3, row T9) and two ends that retrained each other with no delivery (LANES 4, seed 5, row T8). Each now has a directed test that passes in CI. The LANES 4 run at seed 5 then stopped on the width control checker `tx_request_in_change`, because the WIDTH_REQ want cleared one cycle after a dropped change, and it passes with the want cleared on the drop. On the final RTL the LANES 4 run at seed 5 passes, and LANES 4 at seed 1 and LANES 8 at seed 2 passed on the version just before the last width control change. The other runs have not been repeated on this version. The 8,000-cycle storms at LANES 16, 8 and 4 run in CI. |
 | Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The units and parts whose runs had not ended when this version was cut are listed as not laid out, and no unit has been laid out on the RTL of this version. jj_tx_packer and jj_flit_builder are laid out in five parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`, and `u_datapath_gate` misses hold at FF by 0.9 ps in the run at 4-64-4, and by 1.4 ps now that it is the ICG cell alone (`make synth-u_datapath_gate.4-64-4`), from its clock input to its output port. The whole block at 16-256-4 has not been run through `make synth` on this version, so the synthesis row of section 3 is that of the previous version. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 has not been run on this version, so setup and hold of the final RTL at full size are not shown. The reorder buffer, whose release path changed most, was synthesized alone at 16-256-4 (`make synth-u_reorder_buf.16-256-4`, commit 9f52073): 91,429 cells with 32 macros, setup slack 78.2 ps and hold slack 39.8 ps at the slow corner, 454.2 ps and 28.2 ps at the fast corner, and hold met at every macro pin (34.4 ps at the fast corner). Its skids add about 11,600 flops at that build. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`, which the whole-block timing of that run met. That path has not been timed again since the power manager was split. |
