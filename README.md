@@ -116,4 +116,4 @@ The items below are open in this version. Each has its reason.
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
-| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of the previous version (commit a4b1f78), on an idle 8-core machine with an empty HOME, passed in 35 minutes. This version adds top-level tests (the countdown and wake matrices at three widths, two 8,000-cycle storms, the two retrain cases, the reorder release and the scan clocks) and mutant rows with top-level tests. Its own `.ci/run` was started on a clean clone at commit 8d349b1 on a machine shared with layout, netlist, storm and mutant runs, passed lint and elab and had run 224 of 244 tests with no failure after 70 minutes, when this version was cut. Its time on an idle machine has not been measured. |
+| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of the previous version (commit a4b1f78), on an idle 8-core machine with an empty HOME, passed in 35 minutes. This version adds top-level tests and mutant rows with top-level tests. Its own `.ci/run`, on a clean clone at commit 8d349b1 with CI=true and an empty HOME, on a machine shared with layout, netlist, storm and mutant runs, passed lint, elab, test (239 passed and 5 expected failures that passed, in 69 minutes), coverage and formal, and its mutants stage was still running when this version was cut. Its time on an idle machine has not been measured. |
