@@ -23,6 +23,7 @@ interface jj_train_if #(
   logic                              train_timeout_hit;
   logic                              health_hit;
   logic                              crc_hit;
+  logic                              ts_in_flits;
 
   modport ctl(
       output peer_framed,
@@ -35,7 +36,8 @@ interface jj_train_if #(
       output final_sequence,
       output train_timeout_hit,
       output health_hit,
-      output crc_hit
+      output crc_hit,
+      output ts_in_flits
   );
   modport pm(
       input peer_framed,
@@ -48,6 +50,7 @@ interface jj_train_if #(
       input final_sequence,
       input train_timeout_hit,
       input health_hit,
-      input crc_hit
+      input crc_hit,
+      input ts_in_flits
   );
 endinterface

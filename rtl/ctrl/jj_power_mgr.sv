@@ -221,7 +221,7 @@ module jj_power_mgr
   assign retrain_rx   = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
 
   assign lane_lost    = running && train.peer_flits && (watched_lanes & ~lane_up_q) != '0;
-  assign ts_in_flits  = train.peer_flits && (train.peer_mask & rx_ts_lanes) != '0;
+  assign ts_in_flits  = train.ts_in_flits;
 
   assign own_trigger  = linked && (retrain_req || train.health_hit || train.crc_hit || lane_lost);
   assign peer_trigger = linked && (retrain_rx || ts_in_flits);

@@ -74,6 +74,7 @@ module jj_train_ctl
 
   logic                              peer_width_ok;
   logic        [          LANES-1:0] peer_mask;
+  logic                              ts_in_flits;
   logic                              own_aligned;
   logic                              train_ready;
   logic                              count_ready;
@@ -90,6 +91,7 @@ module jj_train_ctl
   assign train_ready = own_aligned && peer_live == own_live;
 
   // A LIVE training word of fresh state while this end holds live state
+  assign ts_in_flits = peer_flits && (peer_mask & rx_ts_lanes) != '0;
   assign peer_fresh = training && own_live && lane.rx_ts_valid && !lane.rx_ts_live && !peer_flits;
 
   // Short wake run
@@ -132,7 +134,7 @@ module jj_train_ctl
       // Far training words after its first flit, while this end still
       // trains, are a new far training. The far end is then not yet in
       // flits, so this end must not take them as a trigger once it is done.
-      if (training && peer_flits && (peer_mask & rx_ts_lanes) != '0) begin
+      if (training && ts_in_flits) begin
         peer_framed <= 1'b0;
         peer_flits  <= 1'b0;
       end else if (enabled && peer_framed && rx_flit) begin
@@ -234,6 +236,7 @@ module jj_train_ctl
   assign train.peer_width        = peer_width;
   assign train.peer_depth        = peer_depth_q;
   assign train.peer_mask         = peer_mask;
+  assign train.ts_in_flits       = ts_in_flits;
   assign train.aligned_mark      = aligned_mark;
   assign train.peer_fresh        = peer_fresh;
   assign train.final_sequence    = final_sequence;
