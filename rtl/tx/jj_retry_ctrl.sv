@@ -338,10 +338,16 @@ module jj_retry_ctrl
   // Bank access
   // ==========================================================================
 
+  // The row of a bank follows the read it may serve, and otherwise the
+  // write slot, so the row never waits for the take of the new flit. The two
+  // never meet in one bank, because new_ok excludes the bank of a read.
   for (genvar b = 0; b < BANKS; b++) begin : g_access
+    logic read_here;
+
+    assign read_here    = read_want && read_bank == bank_t'(b);
     assign bank_we[b]   = write_issue && write_bank == bank_t'(b);
     assign bank_en[b]   = bank_we[b] || (read_issue && read_bank == bank_t'(b));
-    assign bank_addr[b] = bank_we[b] ? next_seq[ROW_BITS-1:0] : read_seq[ROW_BITS-1:0];
+    assign bank_addr[b] = read_here ? read_seq[ROW_BITS-1:0] : next_seq[ROW_BITS-1:0];
   end
 
   // ==========================================================================
