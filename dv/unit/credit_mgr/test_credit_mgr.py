@@ -378,6 +378,41 @@ async def release_with_delivery(dut):
     assert bench.outputs()["held"] == [180] * classes
 
 
+@cocotb.test()
+async def credit_in_flush_cycle(dut):
+    """A CREDIT in a link-down cycle is ignored, so the first CREDIT after
+    the link-down is the grant, even when it follows in the next cycle."""
+    rng = random.Random("flush")
+    classes = int(dut.CLASSES.value)
+    idle = [0] * classes
+    bench = CreditBench(dut, rng, [1020] * classes)
+    await bench.start()
+    await bench.step(link_down=1)
+    await bench.step(peer=(0, 100))
+    await bench.step(consume=[10] + idle[1:])
+    await bench.step(peer=(0, 110))
+    await bench.step()
+    assert bench.outputs()["avail"][0] == 430
+
+    # Returns in every cycle of a two-cycle link-down add nothing
+    await bench.step(link_down=1, peer=(0, 120))
+    await bench.step(link_down=1, peer=(0, 130))
+    await bench.step()
+    assert bench.outputs()["avail"][0] == 0 and not int(dut.peer_heard.value)
+    await bench.step(peer=(0, 20))
+    await bench.step()
+    assert bench.outputs()["avail"][0] == 80
+
+    # A one-cycle link-down with a return, then the grant straight after it
+    await bench.step(consume=[5] + idle[1:])
+    await bench.step(link_down=1, peer=(0, 50))
+    await bench.step(peer=(0, 30))
+    await bench.step(peer=(0, 31))
+    await bench.step()
+    assert bench.outputs()["avail"][0] == 124
+    assert not any(bench.events.values()), bench.events
+
+
 # ============================================================================
 # pytest items
 # ============================================================================
