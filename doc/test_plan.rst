@@ -32,7 +32,8 @@ Credit manager            dv/unit/credit_mgr        Grant and returns against a 
                                                     credits across link-down, protocol errors, a
                                                     CREDIT in the cycle of a consumption that fits
                                                     the limit only after it and one that exceeds
-                                                    it after it, one and four classes
+                                                    it after it, a CREDIT in a link-down cycle and
+                                                    the grant right after it, one and four classes
 CRC pipe                  dv/unit/jj_crc_pipe       Random spans against the bitwise CRC            Written
 Flit builder              dv/unit/jj_flit_builder   CRC against the bitwise CRC and parity against  Written
                                                     reedsolo and galois for random and corner
@@ -44,7 +45,11 @@ Message scheduler         dv/unit/jj_msg_sched      Priority, 16-header CREDIT b
 Replay and retry          dv/unit/replay            Window at every far DEPTH, ACK wrap and stale   Written
                                                     ACKs, selective wrap and merging, queue
                                                     overflow, go-back walk with ACKs, bank
-                                                    collisions and sleep, reset in traffic
+                                                    collisions and sleep, reset in traffic, an
+                                                    offer freed by the ACK of its read cycle (held
+                                                    with its bank awake, at a full window across
+                                                    the wrap, under a go-back with a retrain),
+                                                    link-down during an offer
 Lane transmit             dv/unit/lane_tx           Striping at every width, scrambler, training    Written
                                                     words below the width, fall-through latency,
                                                     late stamp, trained marks of lanes enabled and
