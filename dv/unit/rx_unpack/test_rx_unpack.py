@@ -303,6 +303,74 @@ async def delivery_in_handshake_cycle(dut):
         assert int(dut.rx_delivered.value) == 0, "credits reported again after the handshake"
 
 
+@cocotb.test()
+async def packet_ends_at_flit_edges(dut):
+    """Packets that end on the last slot of a flit, one slot into the next
+    flit or on the last slot of a flit they only continue, each followed by
+    a link-down once the last beat is taken. An abort beat follows exactly
+    where the last delivered beat leaves a packet open."""
+    rng = random.Random(f"edges-{dut.CLASSES.value}")
+    bench = UnpackBench(dut, rng)
+    await bench.start()
+    classes = bench.classes
+
+    def packet(length):
+        return make_packet(rng, classes, length=length).slots
+
+    two_flits = packet(30)
+    crossing = packet(16)
+    long_tail = packet(11) + packet(256)
+    cases = [
+        ("ends on slot 14", [packet(15)], 0),
+        ("two packets end on slot 14", [packet(4) + packet(11)], 0),
+        ("first half of a 30-slot packet", [two_flits[:15]], 1),
+        ("30-slot packet ends on the last slot", [two_flits[:15], two_flits[15:]], 0),
+        ("16-slot packet, one slot open", [crossing[:15]], 1),
+        ("16-slot packet, next starts on slot 1", [crossing[:15], crossing[15:] + packet(4) + [0] * 10], 0),
+        ("256-slot packet from slot 11, last flit ends on slot 11",
+         [long_tail[i:i + 15] for i in range(0, 255, 15)] + [long_tail[255:] + [0] * 3], 0),
+        ("256-slot packet from slot 11, cut one flit before its end",
+         [long_tail[i:i + 15] for i in range(0, 240, 15)], 1),
+    ]
+    for name, flits, aborts in cases:
+        before = bench.aborts
+        bench.flits.extend(flits)
+        await bench.drain(400)
+        await bench.disrupt("link_down", 1)
+        assert bench.aborts - before == aborts, f"{name}: {bench.aborts - before} abort beats"
+
+
+@cocotb.test()
+async def class_boundary(dut):
+    """Packets of class CLASSES - 1 are delivered with their credits in that
+    class. Below four classes, a descriptor of class CLASSES is a framing
+    error: the slots before it are delivered and later flits are dropped.
+    At four classes every class value is in range, so only the first part
+    runs there."""
+    rng = random.Random(f"class-{dut.CLASSES.value}")
+    bench = UnpackBench(dut, rng)
+    await bench.start()
+    classes = bench.classes
+    top = [make_packet(rng, classes, length=length, cls=classes - 1) for length in (4, 14, 4, 64)]
+    bench.add_packets(top, early_close=0)
+    await bench.drain(400)
+    assert len(bench.beats) >= 6 and int(dut.desc_error.value) == 0
+    if classes == 4:
+        return
+
+    good = make_packet(rng, classes, length=4, cls=classes - 1)
+    bad = [rng.getrandbits(SLOT_BITS) & ~0xFFFF | desc_encode(classes, 4)] + \
+        [rng.getrandbits(SLOT_BITS) for _ in range(10)]
+    bench.flits.append(good.slots + bad)
+    bench.add_packets([make_packet(rng, classes) for _ in range(3)])
+    beats_before = len(bench.beats)
+    await bench.drain(200)
+    assert int(dut.desc_error.value) == 1, "class CLASSES accepted"
+    assert len(bench.beats) == beats_before + 1 and bench.beats[-1]["keep"] == 0xF
+    await bench.disrupt("link_down", 1)
+    assert int(dut.desc_error.value) == 0
+
+
 # ============================================================================
 # pytest items
 # ============================================================================
