@@ -66,9 +66,19 @@ RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, dup
                                                     DEPTH-1 flits held behind a hole released one
                                                     per cycle after the fill at DEPTH 64, 128 and
                                                     256, with new flits arriving and with four
-                                                    holes of one half filled back to back
+                                                    holes of one half filled back to back. Edge
+                                                    cases against the specification: a window of
+                                                    DEPTH across the wrap, flits at d = DEPTH - 1
+                                                    and d = DEPTH during a held run, copies of
+                                                    forwarded and released flits, fills at the
+                                                    expiry of a hole timer, a fill as the request
+                                                    register opens, and link-down from the fill
+                                                    check to the middle of a run
 RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
-                                                    after link-down, invalid descriptor
+                                                    after link-down, invalid descriptor, packets
+                                                    that end on the last slot of a flit or one
+                                                    slot into the next with link-down after
+                                                    them, class CLASSES - 1 and CLASSES
 Power manager             dv/unit/power_mgr         Bring-up at every width, INIT_DONE answers,     Written
                                                     training timeout, far end with fresh state,
                                                     retrain request, triggers and timeout, reset,
