@@ -394,7 +394,7 @@ async def second_expiry_fill_same_cycle(dut):
 
 
 @cocotb.test()
-async def fill_as_requests_taken(dut):
+async def fill_as_request_loads(dut):
     """Two holes, with the request register held by the first. The second
     hole is filled in the cycle in which the register opens, so its sequence
     is no longer missing when its turn to be stamped comes, and its request
@@ -444,6 +444,6 @@ def test_rx_check_second_expiry_fill():
 
 
 @pytest.mark.xfail(strict=False, reason="a request loaded in the cycle its hole is filled is still stamped")
-def test_rx_check_fill_as_requests_taken():
+def test_rx_check_fill_as_request_loads():
     run("jj_rx_check_tb", "test_rx_check_edges", sources=SOURCES, parameters={"DEPTH": 64},
-        testcase="fill_as_requests_taken")
+        testcase="fill_as_request_loads")
