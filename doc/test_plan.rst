@@ -645,6 +645,8 @@ M129   Training control, clear of          The miter of M105 with this mutant
 
 The M110 proof covers the two readers of req_type, the power manager and the message scheduler. That no other block reads it is taken from the connections in ``jj_dll``, and is not proved.
 
+Until this version the M61 miter connected tx_trained and rx_switch_placed of both copies to implicit one-bit nets, which were not inputs of the miter, so its proof held tx_trained low above lane 0. Both are now inputs of the miter and free in every cycle.
+
 7.2 History of the table
 ------------------------
 
