@@ -7,8 +7,10 @@ import argparse
 import concurrent.futures
 import csv
 import hashlib
+import json
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -465,7 +467,9 @@ def run(args):
 # {proof} for the proof folder and {mutant} for the mutated file, whose
 # module gets the suffix _mutant so that a miter can hold both copies. A
 # miter that needs the mutated module inside its parent takes it with a
-# configuration (M110).
+# configuration (M110). {pairs} in the [files] section stands for pairs.svh,
+# which the miter includes and which is written for each task from its own
+# netlist.
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 
@@ -496,9 +500,26 @@ def prove_row(row, timeout):
     text = (copy / row["file"]).read_text()
     mutant = work / "mutant.sv"
     mutant.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_mutant", text, flags=re.M))
+    if "{pairs}" not in template.read_text():
+        return False, [f"{row['id']}: {template.name} names no {{pairs}} file"]
+    tasks = sby_tasks(template.read_text())
+    pairs = work / "pairs"
+    pairs.mkdir()
+    entries = []
+    for task in tasks:
+        (pairs / f"{task or 'proof'}.svh").write_text("// Written for each task before the proof\n")
+        entries.append(f"{task + ': ' if task else ''}pairs.svh {pairs / (task or 'proof')}.svh")
     sby = work / template.name
     sby.write_text(template.read_text().replace("{root}", str(ROOT)).replace("{proof}", str(PROOFS))
-                   .replace("{mutant}", str(mutant)))
+                   .replace("{mutant}", str(mutant)).replace("{pairs}", "\n".join(entries)))
+    counts = {}
+    for task in tasks:
+        try:
+            problem, counts[task] = write_pairs(sby, task, work, pairs / f"{task or 'proof'}.svh")
+        except (KeyError, TypeError, ValueError, AttributeError) as error:
+            problem = f"pairs.svh not written, {type(error).__name__}: {error}"
+        if problem:
+            return False, [f"{row['id']} {task or 'proof'}: {problem}"]
     env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
     process = subprocess.Popen(["sby", "-f", "--prefix", str(work / "sby"), str(sby)], cwd=work, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -518,10 +539,180 @@ def prove_row(row, timeout):
     for task in sby_tasks(template.read_text()):
         folder = work / (f"sby_{task}" if task else "sby")
         status = (folder / "status").read_text().split()[0] if (folder / "status").exists() else "no status"
-        lines.append(f"{row['id']} {task or 'proof'}: {status}")
+        paired = f", {counts[task]} pairs" if counts[task] else ""
+        lines.append(f"{row['id']} {task or 'proof'}: {status}{paired}")
         proved = proved and status == "PASS"
     lines.append(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
     return proved, lines
+
+
+# ============================================================================
+# Compared pairs
+# ============================================================================
+# A miter holds its copies as u_clean and u_mutant and includes pairs.svh,
+# which asserts every output and every register of the clean copy equal to
+# the same one of the mutant copy in every cycle after the first. The outputs
+# are read from the elaborated design (slang), and the registers from the
+# flattened netlist (Yosys), whose flip-flop cells carry the name of their
+# variable. A miter lists the outputs and registers that it compares under a
+# condition of its own in a string parameter UNPAIRED, where * stands for an
+# index, and these are left out. Anything that cannot be paired fails.
+
+REGISTER_CELL = re.compile(r"dff|dlatch|^\$ff$|^\$sr$")
+MEMORY_CELL = re.compile(r"^\$mem")
+COPIES = ("u_clean", "u_mutant")
+
+
+def ast_members(node, kind):
+    """Members of a slang AST node of one kind, searched through every level."""
+    found = []
+    stack = [node]
+    while stack:
+        item = stack.pop()
+        if isinstance(item, dict):
+            if item.get("kind") == kind:
+                found.append(item)
+            stack.extend(item.values())
+        elif isinstance(item, list):
+            stack.extend(item)
+    return found
+
+
+def copy_outputs(ast, body):
+    """Outputs of a copy, with the members of its interface ports, or a problem."""
+    outputs = []
+    for member in body["members"]:
+        if member["kind"] == "Port":
+            if member["direction"] == "Out":
+                outputs.append(member["name"])
+            elif member["direction"] != "In":
+                return f"port {member['name']} is {member['direction']}, neither In nor Out", []
+        elif member["kind"] == "InterfacePort":
+            if not member.get("modport"):
+                return f"interface port {member['name']} names no modport", []
+            modports = [modport for instance in ast_members(ast, "Instance")
+                        if isinstance(instance["body"], dict) and instance["body"]["name"] == member["interfaceDef"]
+                        for modport in instance["body"]["members"]
+                        if modport["kind"] == "Modport" and modport["name"] == member["modport"]]
+            if not modports:
+                return f"modport {member['interfaceDef']}.{member['modport']} not found", []
+            outputs += [f"{member['name']}.{port['name']}" for port in modports[0]["members"]
+                        if port.get("direction") == "Out"]
+    return None, outputs
+
+
+def write_pairs(sby, task, work, target):
+    """Write pairs.svh of one task. Returns (problem, number of pairs)."""
+    folder = work / f"netlist_{task}" if task else work / "netlist"
+    command = ["sby", "--setup", "-f"] + (["--prefix", str(work / "netlist"), str(sby), task] if task
+                                          else ["-d", str(folder), str(sby)])
+    setup = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    if setup.returncode != 0:
+        return f"sby --setup failed: {setup.stdout[-400:]}", 0
+    config = (folder / "config.sby").read_text()
+    section = re.search(r"^\[script\]\n(.*?)(?:^\[|\Z)", config, re.M | re.S)
+    script = [line.strip() for line in section.group(1).split("\n") if line.strip()] if section else []
+    readers = [line for line in script if line.startswith("read_slang")]
+    tops = [line.split()[-1] for line in script if line.startswith("prep")]
+    if len(readers) != 1 or len(tops) != 1:
+        return "the script needs exactly one read_slang line and one prep -top line", 0
+    top = tops[0]
+
+    # Elaborated design
+    source = folder / "src"
+    ast_file = folder / "ast.json"
+    elaborate = subprocess.run(["slang", "-q"] + shlex.split(readers[0])[1:] + ["--ast-json", str(ast_file)],
+                               cwd=source, capture_output=True, text=True)
+    if elaborate.returncode != 0:
+        return f"slang failed: {(elaborate.stdout + elaborate.stderr)[-400:]}", 0
+    ast = json.loads(ast_file.read_text())
+    bodies = [instance["body"] for instance in ast["design"]["members"]
+              if instance.get("kind") == "Instance" and isinstance(instance["body"], dict)
+              and instance["body"]["name"] == top]
+    if len(bodies) != 1:
+        return f"top {top} not found in the elaborated design", 0
+    copies = {member["name"]: member["body"] for member in bodies[0]["members"]
+              if member.get("kind") == "Instance" and member["name"] in COPIES}
+    if not copies:
+        return None, 0
+    if len(copies) != 2:
+        return f"{top} holds {' '.join(copies)} but needs {' and '.join(COPIES)}", 0
+    miter_files = [path for path in source.glob("*.sv") if re.search(rf"^module\s+{top}\b", path.read_text(), re.M)]
+    if not any('`include "pairs.svh"' in path.read_text() for path in miter_files):
+        return f"{top} holds two copies but does not include pairs.svh", 0
+    # slang writes a body that it has written before as a reference to it
+    clean = copies["u_clean"]
+    if not isinstance(clean, dict):
+        address = int(str(clean).split()[0])
+        clean = next((body for body in ast_members(ast, "InstanceBody") if body.get("addr") == address), None)
+        if clean is None:
+            return "body of u_clean not found in the elaborated design", 0
+    problem, outputs = copy_outputs(ast, clean)
+    if problem:
+        return problem, 0
+    others = [member for member in bodies[0]["members"] if member.get("name") not in COPIES]
+    unpaired = [name for parameter in ast_members(others, "Parameter") if parameter["name"] == "UNPAIRED"
+                for name in parameter["value"].strip('"').split()]
+
+    # Netlist as read, before any pass removes what no assertion reads yet,
+    # with every element of an unpacked array as a register of its own
+    reader = readers[0].replace("read_slang", "read_slang --no-implicit-memories", 1)
+    (folder / "netlist.ys").write_text("\n".join([reader, f"hierarchy -top {top}", "flatten",
+                                                  "write_json ../netlist.json"]) + "\n")
+    netlist = subprocess.run(["yosys", "-q", "-l", "../netlist.log", "-s", "../netlist.ys"], cwd=source,
+                             capture_output=True, text=True)
+    if netlist.returncode != 0:
+        return f"yosys failed: {(netlist.stdout + netlist.stderr)[-400:]}", 0
+    module = json.loads((folder / "netlist.json").read_text())["modules"][top]
+    wires = {}
+    for name, wire in module["netnames"].items():
+        if not wire.get("hide_name"):
+            wires.setdefault(tuple(map(str, wire["bits"])), []).append(name)
+    registers = {copy: set() for copy in COPIES}
+    for name, cell in module["cells"].items():
+        if MEMORY_CELL.search(cell["type"]):
+            return f"memory {name} cannot be paired by name", 0
+        if not REGISTER_CELL.search(cell["type"]):
+            continue
+        # A latch cell carries no variable name, so it takes that of the one
+        # wire that its output drives
+        match = re.fullmatch(r"\$driver\$([A-Za-z_][\w.\[\]]*?)(\[\d+:\d+\])?", name)
+        owners = wires.get(tuple(map(str, cell["connections"]["Q"])), [])
+        if match:
+            variable = match.group(1)
+        elif len(owners) == 1:
+            variable = owners[0]
+        else:
+            return f"register cell {name} ({cell['type']}) carries no variable name", 0
+        copy, _, rest = variable.partition(".")
+        if copy in registers:
+            registers[copy].add(rest)
+    if not registers["u_clean"] or not outputs:
+        return "no register or no output found in the clean copy", 0
+    if registers["u_clean"] != registers["u_mutant"]:
+        difference = sorted(registers["u_clean"] ^ registers["u_mutant"])
+        return f"registers found in one copy only: {' '.join(difference[:8])}", 0
+    names = outputs + sorted(registers["u_clean"] - set(outputs), key=natural_order)
+
+    # Names the miter compares on its own
+    for pattern in unpaired:
+        expression = re.compile(re.escape(pattern).replace(r"\*", r"\d+"))
+        matched = [name for name in names if expression.fullmatch(name)]
+        if not matched:
+            return f"UNPAIRED names {pattern}, which is no output or register of the clean copy", 0
+        names = [name for name in names if name not in matched]
+
+    lines = [f"// Generated by scripts/mutants.py from the netlist of task {task or 'proof'}, {top}",
+             "// Outputs and registers of the clean copy against the mutant copy", "",
+             "always_comb begin", "  if (started) begin"]
+    lines += [f"    assert (u_clean.{name} == u_mutant.{name});" for name in names]
+    lines += ["  end", "end"]
+    target.write_text("\n".join(lines) + "\n")
+    return None, len(names)
+
+
+def natural_order(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
 
 
 def prove(args):

@@ -15,10 +15,10 @@ depth 4
 smtbmc yices
 
 [script]
-lanes4: read_slang -G LANES=4 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv m110_miter.sv
-lanes8: read_slang -G LANES=8 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv m110_miter.sv
-lanes16: read_slang -G LANES=16 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv m110_miter.sv
-miter: prep -top m110_miter
+lanes4: read_slang -G LANES=4 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv power_mgr_pair.sv m110_miter.sv
+lanes8: read_slang -G LANES=8 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv power_mgr_pair.sv m110_miter.sv
+lanes16: read_slang -G LANES=16 --top m110_config jj_tables_pkg.sv jj_pkg.sv jj_lane_ctl_if.sv jj_peer_if.sv jj_ctl_msg_if.sv jj_train_if.sv jj_ctl_arb.sv jj_width_ctl.sv jj_idle_ctl.sv jj_train_ctl.sv jj_power_mgr.sv tb_jj_power_mgr.sv mutant.sv power_mgr_pair.sv m110_miter.sv
+miter: prep -top power_mgr_pair
 classes1: read_slang -G CLASSES=1 --top m110_sched jj_tables_pkg.sv jj_pkg.sv jj_stamp_if.sv jj_local_if.sv jj_credit_ret_if.sv jj_ctl_msg_if.sv jj_msg_sched.sv m110_sched.sv
 classes2: read_slang -G CLASSES=2 --top m110_sched jj_tables_pkg.sv jj_pkg.sv jj_stamp_if.sv jj_local_if.sv jj_credit_ret_if.sv jj_ctl_msg_if.sv jj_msg_sched.sv m110_sched.sv
 classes3: read_slang -G CLASSES=3 --top m110_sched jj_tables_pkg.sv jj_pkg.sv jj_stamp_if.sv jj_local_if.sv jj_credit_ret_if.sv jj_ctl_msg_if.sv jj_msg_sched.sv m110_sched.sv
@@ -42,6 +42,8 @@ sched: prep -top m110_sched
 {root}/rtl/ctrl/jj_power_mgr.sv
 {root}/rtl/tx/jj_msg_sched.sv
 {root}/dv/unit/power_mgr/tb_jj_power_mgr.sv
+{proof}/power_mgr_pair.sv
 {proof}/m110_miter.sv
 {proof}/m110_sched.sv
 {mutant}
+{pairs}

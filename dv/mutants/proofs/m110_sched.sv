@@ -103,7 +103,7 @@ module m110_sched
   // Environment and comparison
   // ==========================================================================
   // The power manager miter proves the two types equal while req_valid is
-  // high. Every output of the two copies must then be equal.
+  // high. Every output and register of the two copies must then be equal.
 
   always_comb begin
     if (!started) begin
@@ -112,34 +112,8 @@ module m110_sched
     if (req_valid) begin
       assume (clean_type == mutant_type);
     end
-    if (started) begin
-      assert (stamp_clean.ack == stamp_mutant.ack);
-      assert (stamp_clean.msg == stamp_mutant.msg);
-      assert (stamp_clean.switch_flit == stamp_mutant.switch_flit);
-      assert (local_clean.req_ready == local_mutant.req_ready);
-      assert (credit_clean.sent == credit_mutant.sent);
-      assert (ctl_clean.req_ready == ctl_mutant.req_ready);
-      assert (ctl_clean.countdown == ctl_mutant.countdown);
-    end
   end
 
-  // ==========================================================================
-  // Register pairs
-  // ==========================================================================
-
-  always_comb begin
-    if (started) begin
-      assert (u_clean.ack_q == u_mutant.ack_q);
-      assert (u_clean.msg_q == u_mutant.msg_q);
-      assert (u_clean.kind_q == u_mutant.kind_q);
-      assert (u_clean.class_q == u_mutant.class_q);
-      assert (u_clean.count_q == u_mutant.count_q);
-      assert (u_clean.switch_flit_q == u_mutant.switch_flit_q);
-      assert (u_clean.switched_q == u_mutant.switched_q);
-      assert (u_clean.retry_used_q == u_mutant.retry_used_q);
-      assert (u_clean.age_q == u_mutant.age_q);
-      assert (u_clean.burst_q == u_mutant.burst_q);
-    end
-  end
+  `include "pairs.svh"
 
 endmodule

@@ -30,3 +30,4 @@ opt_clean
 {root}/rtl/tx/jj_lane_tx.sv
 {proof}/m111_miter.sv
 {mutant}
+{pairs}

@@ -35,14 +35,16 @@ module m111_miter
     input logic [LANES-1:0] phy_tx_lane_en
 );
 
-  localparam int unsigned OUT_BITS = 5 + MAX_LANES + SEQ_BITS + 3;
-
-  logic [       OUT_BITS-1:0] clean_out;
-  logic [       OUT_BITS-1:0] mutant_out;
   logic [LANES*WORD_BITS-1:0] clean_data;
   logic [LANES*WORD_BITS-1:0] mutant_data;
   logic                       started = 1'b0;
   logic                       settled = 1'b0;
+
+  // Compared below, so left out of pairs.svh
+  localparam string UNPAIRED = {
+    "phy_tx_data stamped_q u_fifo.g_entry[*].data_q u_fifo.g_entry[*].u_clock_gate.enable_latched ",
+    "g_clock[*].u_clock_gate.enable_latched g_lane[*].scrambler g_lane[*].word_q"
+  };
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -61,52 +63,35 @@ module m111_miter
   jj_lane_ctl_if mutant_ctl ();
 
   // Shared inputs
-  assign clean_enc.valid                   = enc_valid;
-  assign clean_enc.flit                    = enc_flit;
-  assign clean_enc.replay                  = enc_replay;
-  assign clean_stamp.ack                   = stamp_ack;
-  assign clean_stamp.msg                   = stamp_msg;
-  assign clean_stamp.switch_flit           = stamp_switch_flit;
-  assign clean_ctl.tx_width                = width_e'(tx_width);
-  assign clean_ctl.tx_train                = tx_train;
-  assign clean_ctl.tx_live                 = tx_live;
-  assign clean_ctl.tx_aligned              = tx_aligned;
-  assign clean_ctl.tx_depth                = depth_code_e'(tx_depth);
-  assign clean_ctl.tx_flits                = tx_flits;
-  assign clean_ctl.tx_width_next           = width_e'(tx_width_next);
-  assign clean_ctl.tx_switch_arm           = tx_switch_arm;
+  assign clean_enc.valid          = enc_valid;
+  assign clean_enc.flit           = enc_flit;
+  assign clean_enc.replay         = enc_replay;
+  assign clean_stamp.ack          = stamp_ack;
+  assign clean_stamp.msg          = stamp_msg;
+  assign clean_stamp.switch_flit  = stamp_switch_flit;
+  assign clean_ctl.tx_width       = width_e'(tx_width);
+  assign clean_ctl.tx_train       = tx_train;
+  assign clean_ctl.tx_live        = tx_live;
+  assign clean_ctl.tx_aligned     = tx_aligned;
+  assign clean_ctl.tx_depth       = depth_code_e'(tx_depth);
+  assign clean_ctl.tx_flits       = tx_flits;
+  assign clean_ctl.tx_width_next  = width_e'(tx_width_next);
+  assign clean_ctl.tx_switch_arm  = tx_switch_arm;
 
-  assign mutant_enc.valid                  = enc_valid;
-  assign mutant_enc.flit                   = enc_flit;
-  assign mutant_enc.replay                 = enc_replay;
-  assign mutant_stamp.ack                  = stamp_ack;
-  assign mutant_stamp.msg                  = stamp_msg;
-  assign mutant_stamp.switch_flit          = stamp_switch_flit;
-  assign mutant_ctl.tx_width               = width_e'(tx_width);
-  assign mutant_ctl.tx_train               = tx_train;
-  assign mutant_ctl.tx_live                = tx_live;
-  assign mutant_ctl.tx_aligned             = tx_aligned;
-  assign mutant_ctl.tx_depth               = depth_code_e'(tx_depth);
-  assign mutant_ctl.tx_flits               = tx_flits;
-  assign mutant_ctl.tx_width_next          = width_e'(tx_width_next);
-  assign mutant_ctl.tx_switch_arm          = tx_switch_arm;
-
-  // Compared outputs
-  assign clean_out[0]                      = clean_enc.pop;
-  assign clean_out[1]                      = clean_stamp.take;
-  assign clean_out[2]                      = clean_stamp.data;
-  assign clean_out[3]                      = clean_stamp.aligned;
-  assign clean_out[4]                      = clean_ctl.tx_switch;
-  assign clean_out[5+:MAX_LANES]           = clean_ctl.tx_trained;
-  assign clean_out[5+MAX_LANES+:SEQ_BITS]  = clean_ctl.tx_switch_seq;
-
-  assign mutant_out[0]                     = mutant_enc.pop;
-  assign mutant_out[1]                     = mutant_stamp.take;
-  assign mutant_out[2]                     = mutant_stamp.data;
-  assign mutant_out[3]                     = mutant_stamp.aligned;
-  assign mutant_out[4]                     = mutant_ctl.tx_switch;
-  assign mutant_out[5+:MAX_LANES]          = mutant_ctl.tx_trained;
-  assign mutant_out[5+MAX_LANES+:SEQ_BITS] = mutant_ctl.tx_switch_seq;
+  assign mutant_enc.valid         = enc_valid;
+  assign mutant_enc.flit          = enc_flit;
+  assign mutant_enc.replay        = enc_replay;
+  assign mutant_stamp.ack         = stamp_ack;
+  assign mutant_stamp.msg         = stamp_msg;
+  assign mutant_stamp.switch_flit = stamp_switch_flit;
+  assign mutant_ctl.tx_width      = width_e'(tx_width);
+  assign mutant_ctl.tx_train      = tx_train;
+  assign mutant_ctl.tx_live       = tx_live;
+  assign mutant_ctl.tx_aligned    = tx_aligned;
+  assign mutant_ctl.tx_depth      = depth_code_e'(tx_depth);
+  assign mutant_ctl.tx_flits      = tx_flits;
+  assign mutant_ctl.tx_width_next = width_e'(tx_width_next);
+  assign mutant_ctl.tx_switch_arm = tx_switch_arm;
 
   jj_lane_tx #(
       .LANES(LANES)
@@ -121,9 +106,9 @@ module m111_miter
       .phy_tx_data   (clean_data),
       .phy_tx_strobe (phy_tx_strobe),
       .phy_tx_lane_en(phy_tx_lane_en),
-      .flit_sent     (clean_out[OUT_BITS-1]),
-      .replay_sent   (clean_out[OUT_BITS-2]),
-      .null_sent     (clean_out[OUT_BITS-3])
+      .flit_sent     (),
+      .replay_sent   (),
+      .null_sent     ()
   );
 
   jj_lane_tx_mutant #(
@@ -139,9 +124,9 @@ module m111_miter
       .phy_tx_data   (mutant_data),
       .phy_tx_strobe (phy_tx_strobe),
       .phy_tx_lane_en(phy_tx_lane_en),
-      .flit_sent     (mutant_out[OUT_BITS-1]),
-      .replay_sent   (mutant_out[OUT_BITS-2]),
-      .null_sent     (mutant_out[OUT_BITS-3])
+      .flit_sent     (),
+      .replay_sent   (),
+      .null_sent     ()
   );
 
   // ==========================================================================
@@ -201,9 +186,6 @@ module m111_miter
     if (!started) begin
       assume (rst);
     end
-    if (started) begin
-      assert (clean_out == mutant_out);
-    end
   end
 
   // Start marks, so that no induction begins in a state before the start
@@ -224,29 +206,17 @@ module m111_miter
   // ==========================================================================
   // Register pairs
   // ==========================================================================
-  // Every register of the two copies is equal after the first reset cycle,
-  // with these exceptions. The gate latches are equal from the second clock
-  // edge on. stamped_q is compared while a flit is part sent, and a FIFO
-  // entry once written. The output word of a lane is compared while the lane
-  // is not marked, and so is its scrambler outside a training sequence.
-  // Inside one the mutant copy holds the seed, while the clean copy keeps its
-  // old state up to the RESEED word of the first sequence.
+  // Every output and register of the two copies is equal after the first
+  // reset cycle, with the exceptions in UNPAIRED, which are compared here.
+  // The gate latches are equal from the second clock edge on. stamped_q is
+  // compared while a flit is part sent, and a FIFO entry once written. The
+  // output word of a lane is compared while the lane is not marked, and so is
+  // its scrambler outside a training sequence. Inside one the mutant copy
+  // holds the seed, while the clean copy keeps its old state up to the RESEED
+  // word of the first sequence.
 
   always_comb begin
     if (started) begin
-      assert (u_clean.wcount == u_mutant.wcount);
-      assert (u_clean.index == u_mutant.index);
-      assert (u_clean.train_q == u_mutant.train_q);
-      assert (u_clean.flits_q == u_mutant.flits_q);
-      assert (u_clean.width_q == u_mutant.width_q);
-      assert (u_clean.null_seq == u_mutant.null_seq);
-      assert (u_clean.switch_done == u_mutant.switch_done);
-      assert (u_clean.switch_seq == u_mutant.switch_seq);
-      assert (u_clean.clock_on == u_mutant.clock_on);
-      assert (u_clean.trained == u_mutant.trained);
-      assert (u_clean.u_fifo.write_ptr == u_mutant.u_fifo.write_ptr);
-      assert (u_clean.u_fifo.read_ptr == u_mutant.u_fifo.read_ptr);
-      assert (u_clean.u_fifo.count == u_mutant.u_fifo.count);
       assert (u_clean.u_fifo.write_ptr < PTR_BITS'(LANE_FIFO_DEPTH));
       assert (u_clean.u_fifo.read_ptr < PTR_BITS'(LANE_FIFO_DEPTH));
       if (u_clean.index != '0) begin
@@ -306,5 +276,7 @@ module m111_miter
       end
     end
   end
+
+  `include "pairs.svh"
 
 endmodule

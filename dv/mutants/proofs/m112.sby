@@ -24,3 +24,4 @@ prep -top m112_miter
 {root}/rtl/ctrl/jj_train_ctl.sv
 {proof}/m112_miter.sv
 {mutant}
+{pairs}

@@ -5,8 +5,7 @@
 module m112_miter
   import jj_pkg::*;
 #(
-    parameter  int unsigned LANES    = 16,
-    localparam int unsigned OUT_BITS = WIDTH_CODE_BITS + $bits(depth_code_e) + LANES + 10
+    parameter int unsigned LANES = 16
 ) (
     input logic                              clk,
     input logic                              rst,
@@ -41,10 +40,11 @@ module m112_miter
     input logic                              crc_fail
 );
 
-  logic [OUT_BITS-1:0] clean_out;
-  logic [OUT_BITS-1:0] mutant_out;
-  logic                started = 1'b0;
-  logic                rst_q;
+  logic started = 1'b0;
+  logic rst_q;
+
+  // Compared below, so left out of pairs.svh
+  localparam string UNPAIRED = "count_ready_q";
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -134,79 +134,16 @@ module m112_miter
       .train         (train_mutant.ctl)
   );
 
-  assign clean_out = {
-    train_clean.peer_framed,
-    train_clean.peer_flits,
-    train_clean.peer_width,
-    train_clean.peer_depth,
-    train_clean.peer_mask,
-    train_clean.aligned_mark,
-    train_clean.peer_fresh,
-    train_clean.final_sequence,
-    train_clean.train_timeout_hit,
-    train_clean.health_hit,
-    train_clean.crc_hit,
-    train_clean.ts_in_flits
-  };
-
-  assign mutant_out = {
-    train_mutant.peer_framed,
-    train_mutant.peer_flits,
-    train_mutant.peer_width,
-    train_mutant.peer_depth,
-    train_mutant.peer_mask,
-    train_mutant.aligned_mark,
-    train_mutant.peer_fresh,
-    train_mutant.final_sequence,
-    train_mutant.train_timeout_hit,
-    train_mutant.health_hit,
-    train_mutant.crc_hit,
-    train_mutant.ts_in_flits
-  };
-
   // ==========================================================================
   // Environment and comparison
   // ==========================================================================
   // Every input is free after the first reset cycle, which is left out of
   // the comparison because each copy starts from its own arbitrary state.
+  // count_ready_q is compared only after a cycle out of reset.
 
   always_comb begin
     if (!started) begin
       assume (rst);
-    end
-    if (started) begin
-      assert (clean_out == mutant_out);
-    end
-  end
-
-  // ==========================================================================
-  // Register pairs
-  // ==========================================================================
-  // Every register of the two copies is equal after the first reset cycle,
-  // except count_ready_q after a reset cycle. These make the comparison
-  // inductive.
-
-  always_comb begin
-    if (started) begin
-      assert (u_clean.peer_width == u_mutant.peer_width);
-      assert (u_clean.peer_depth_q == u_mutant.peer_depth_q);
-      assert (u_clean.peer_live == u_mutant.peer_live);
-      assert (u_clean.peer_ts == u_mutant.peer_ts);
-      assert (u_clean.peer_aligned == u_mutant.peer_aligned);
-      assert (u_clean.aligned_mark == u_mutant.aligned_mark);
-      assert (u_clean.peer_framed == u_mutant.peer_framed);
-      assert (u_clean.peer_flits == u_mutant.peer_flits);
-      assert (u_clean.sequences == u_mutant.sequences);
-      assert (u_clean.sequence_whole == u_mutant.sequence_whole);
-      assert (u_clean.train_timer == u_mutant.train_timer);
-      assert (u_clean.health_timer == u_mutant.health_timer);
-      assert (u_clean.window_timer == u_mutant.window_timer);
-      assert (u_clean.crc_count == u_mutant.crc_count);
-      assert (u_clean.train_over == u_mutant.train_over);
-      assert (u_clean.health_over == u_mutant.health_over);
-      assert (u_clean.crc_over == u_mutant.crc_over);
-      assert (u_clean.trained_live == u_mutant.trained_live);
-      assert (u_clean.init_q == u_mutant.init_q);
     end
     if (started && !rst_q) begin
       assert (u_clean.count_ready_q == u_mutant.count_ready_q);
@@ -215,5 +152,7 @@ module m112_miter
       assert (!u_clean.count_ready_q);
     end
   end
+
+  `include "pairs.svh"
 
 endmodule

@@ -22,3 +22,4 @@ prep -top m18_miter
 {root}/rtl/tx/jj_retry_ctrl.sv
 {proof}/m18_miter.sv
 {mutant}
+{pairs}

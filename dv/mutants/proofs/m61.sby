@@ -36,3 +36,4 @@ context: prep -top tb_jj_power_mgr
 {proof}/m61_miter.sv
 {proof}/m61_context.sv
 {mutant}
+{pairs}

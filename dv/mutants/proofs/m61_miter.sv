@@ -35,12 +35,11 @@ module m61_miter
     input logic                         grant_done
 );
 
-  localparam int unsigned OUT_BITS = 3 * WIDTH_CODE_BITS + 2 * LANES + 2 * CTL_ARG_BITS + 2 * SEQ_BITS + 9;
+  logic started = 1'b0;
+  logic rst_q;
 
-  logic [OUT_BITS-1:0] clean_out;
-  logic [OUT_BITS-1:0] mutant_out;
-  logic                started = 1'b0;
-  logic                rst_q;
+  // Compared below, so left out of pairs.svh
+  localparam string UNPAIRED = "start_q";
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -69,35 +68,35 @@ module m61_miter
       .flit_sent          (flit_sent),
       .peer_valid         (peer_valid),
       .peer_msg           (peer_msg),
-      .tx_width           (clean_out[0+:WIDTH_CODE_BITS]),
-      .tx_width_next      (clean_out[WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
-      .tx_switch_arm      (clean_out[OUT_BITS-1]),
+      .tx_width           (),
+      .tx_width_next      (),
+      .tx_switch_arm      (),
       .tx_switch          (tx_switch),
       .tx_switch_seq      (tx_switch_seq),
       .tx_trained         (tx_trained),
-      .tx_returning       (clean_out[3*WIDTH_CODE_BITS+:LANES]),
+      .tx_returning       (),
       .rx_width           (rx_width),
-      .rx_width_next      (clean_out[2*WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
-      .rx_switch_arm      (clean_out[OUT_BITS-2]),
+      .rx_width_next      (),
+      .rx_switch_arm      (),
       .rx_switch_placed   (rx_switch_placed),
       .rx_switch          (rx_switch),
       .rx_switch_seq_valid(rx_switch_seq_valid),
       .rx_switch_seq      (rx_switch_seq),
       .rx_aligned         (rx_aligned),
-      .rx_returning       (clean_out[3*WIDTH_CODE_BITS+LANES+:LANES]),
-      .request_want       (clean_out[OUT_BITS-3]),
-      .request_arg        (clean_out[3*WIDTH_CODE_BITS+2*LANES+:CTL_ARG_BITS]),
+      .rx_returning       (),
+      .request_want       (),
+      .request_arg        (),
       .request_done       (request_done),
-      .grant_want         (clean_out[OUT_BITS-4]),
-      .grant_arg          (clean_out[3*WIDTH_CODE_BITS+2*LANES+CTL_ARG_BITS+:CTL_ARG_BITS]),
+      .grant_want         (),
+      .grant_arg          (),
       .grant_done         (grant_done),
-      .tx_busy            (clean_out[OUT_BITS-5]),
-      .tx_starting        (clean_out[OUT_BITS-6]),
-      .rx_busy            (clean_out[OUT_BITS-7]),
-      .tx_switch_seq_q    (clean_out[3*WIDTH_CODE_BITS+2*LANES+2*CTL_ARG_BITS+:SEQ_BITS]),
-      .rx_switch_seq_q    (clean_out[3*WIDTH_CODE_BITS+2*LANES+2*CTL_ARG_BITS+SEQ_BITS+:SEQ_BITS]),
-      .change_event       (clean_out[OUT_BITS-8]),
-      .fail_event         (clean_out[OUT_BITS-9])
+      .tx_busy            (),
+      .tx_starting        (),
+      .rx_busy            (),
+      .tx_switch_seq_q    (),
+      .rx_switch_seq_q    (),
+      .change_event       (),
+      .fail_event         ()
   );
 
   jj_width_ctl_mutant #(
@@ -118,35 +117,35 @@ module m61_miter
       .flit_sent          (flit_sent),
       .peer_valid         (peer_valid),
       .peer_msg           (peer_msg),
-      .tx_width           (mutant_out[0+:WIDTH_CODE_BITS]),
-      .tx_width_next      (mutant_out[WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
-      .tx_switch_arm      (mutant_out[OUT_BITS-1]),
+      .tx_width           (),
+      .tx_width_next      (),
+      .tx_switch_arm      (),
       .tx_switch          (tx_switch),
       .tx_switch_seq      (tx_switch_seq),
       .tx_trained         (tx_trained),
-      .tx_returning       (mutant_out[3*WIDTH_CODE_BITS+:LANES]),
+      .tx_returning       (),
       .rx_width           (rx_width),
-      .rx_width_next      (mutant_out[2*WIDTH_CODE_BITS+:WIDTH_CODE_BITS]),
-      .rx_switch_arm      (mutant_out[OUT_BITS-2]),
+      .rx_width_next      (),
+      .rx_switch_arm      (),
       .rx_switch_placed   (rx_switch_placed),
       .rx_switch          (rx_switch),
       .rx_switch_seq_valid(rx_switch_seq_valid),
       .rx_switch_seq      (rx_switch_seq),
       .rx_aligned         (rx_aligned),
-      .rx_returning       (mutant_out[3*WIDTH_CODE_BITS+LANES+:LANES]),
-      .request_want       (mutant_out[OUT_BITS-3]),
-      .request_arg        (mutant_out[3*WIDTH_CODE_BITS+2*LANES+:CTL_ARG_BITS]),
+      .rx_returning       (),
+      .request_want       (),
+      .request_arg        (),
       .request_done       (request_done),
-      .grant_want         (mutant_out[OUT_BITS-4]),
-      .grant_arg          (mutant_out[3*WIDTH_CODE_BITS+2*LANES+CTL_ARG_BITS+:CTL_ARG_BITS]),
+      .grant_want         (),
+      .grant_arg          (),
       .grant_done         (grant_done),
-      .tx_busy            (mutant_out[OUT_BITS-5]),
-      .tx_starting        (mutant_out[OUT_BITS-6]),
-      .rx_busy            (mutant_out[OUT_BITS-7]),
-      .tx_switch_seq_q    (mutant_out[3*WIDTH_CODE_BITS+2*LANES+2*CTL_ARG_BITS+:SEQ_BITS]),
-      .rx_switch_seq_q    (mutant_out[3*WIDTH_CODE_BITS+2*LANES+2*CTL_ARG_BITS+SEQ_BITS+:SEQ_BITS]),
-      .change_event       (mutant_out[OUT_BITS-8]),
-      .fail_event         (mutant_out[OUT_BITS-9])
+      .tx_busy            (),
+      .tx_starting        (),
+      .rx_busy            (),
+      .tx_switch_seq_q    (),
+      .rx_switch_seq_q    (),
+      .change_event       (),
+      .fail_event         ()
   );
 
   // ==========================================================================
@@ -155,7 +154,8 @@ module m61_miter
   // The power manager gives start_ok = 0 in every cycle after a reset cycle,
   // because its link state resets to DISABLED (proved in m61_context.sv).
   // The first reset cycle is left out of the comparison, because each copy
-  // starts from its own arbitrary state.
+  // starts from its own arbitrary state. start_q is compared except after a
+  // reset cycle, where the mutant copy keeps its old value.
 
   always_comb begin
     if (!started) begin
@@ -164,42 +164,6 @@ module m61_miter
     if (rst_q) begin
       assume (!start_ok);
     end
-    if (started) begin
-      assert (clean_out == mutant_out);
-    end
-  end
-
-  // ==========================================================================
-  // Register pairs
-  // ==========================================================================
-  // Every register of the two copies is equal after the first reset cycle,
-  // except start_q after a reset cycle. These make the comparison inductive.
-
-  always_comb begin
-    if (started) begin
-      assert (u_clean.window == u_mutant.window);
-      assert (u_clean.load == u_mutant.load);
-      assert (u_clean.load_q == u_mutant.load_q);
-      assert (u_clean.decide == u_mutant.decide);
-      assert (u_clean.auto_target == u_mutant.auto_target);
-      assert (u_clean.failed == u_mutant.failed);
-      assert (u_clean.failed_width == u_mutant.failed_width);
-      assert (u_clean.tx_state == u_mutant.tx_state);
-      assert (u_clean.tx_width == u_mutant.tx_width);
-      assert (u_clean.tx_new == u_mutant.tx_new);
-      assert (u_clean.tx_returning == u_mutant.tx_returning);
-      assert (u_clean.request_want_q == u_mutant.request_want_q);
-      assert (u_clean.request_timer == u_mutant.request_timer);
-      assert (u_clean.grant_timer == u_mutant.grant_timer);
-      assert (u_clean.requested == u_mutant.requested);
-      assert (u_clean.rx_state == u_mutant.rx_state);
-      assert (u_clean.rx_new == u_mutant.rx_new);
-      assert (u_clean.rx_returning == u_mutant.rx_returning);
-      assert (u_clean.rx_timer == u_mutant.rx_timer);
-      assert (u_clean.grant_want_q == u_mutant.grant_want_q);
-      assert (u_clean.tx_switch_seq_q == u_mutant.tx_switch_seq_q);
-      assert (u_clean.rx_switch_seq_q == u_mutant.rx_switch_seq_q);
-    end
     if (started && !rst_q) begin
       assert (u_clean.start_q == u_mutant.start_q);
     end
@@ -207,5 +171,7 @@ module m61_miter
       assert (!u_clean.start_q);
     end
   end
+
+  `include "pairs.svh"
 
 endmodule
