@@ -610,7 +610,11 @@ dropped       Does not build, or its line has left the RTL     Not run
 pending       Drawn and not yet run                            Fails the run
 ============  ===============================================  ==========================================
 
-A proved row is not a waiver. ``scripts/mutants.py prove`` runs the proof of every proved row, or of the rows named on the command line. It applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output in every later cycle. Every register pair is asserted equal as well, so that k-induction closes the proof. A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a task that proves the condition in the unit that drives that input. A mutant that differs at an output of its unit is placed in the unit that contains it by a SystemVerilog configuration, and the reader of that output carries a task of its own. The proof counts only if every task ends in PASS by k-induction. A bounded check, a time-out or a missing proof file fails the run.
+A proved row is not a waiver. ``scripts/mutants.py prove`` runs the proof of every proved row, or of the rows named on the command line. It applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs as ``u_clean`` and ``u_mutant``. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output and every register of the two copies in every later cycle, so that k-induction closes the proof.
+
+These comparisons are not written by hand. Before the proof, ``scripts/mutants.py`` elaborates each task, takes the outputs of the clean copy from slang, with the outputs of its interface ports, and its registers from the Yosys netlist as read, with every element of an unpacked array and every latch as a register of its own. It writes one assertion for each into ``pairs.svh``, which the miter includes, so the comparisons follow the outputs and registers of the unit without a change to the miter. An output or register that is equal only under a condition is named in the string parameter ``UNPAIRED`` of the miter and compared there. The proof fails before it runs when a name in ``UNPAIRED`` matches no output or register of the clean copy, when a register is found in one copy only or carries no name, when the design holds a memory, or when a miter with two copies does not include ``pairs.svh``. The miters of M105, M129 and M110 share one pair of power managers (``power_mgr_pair.sv``) with every port connected by name. The configuration of each proof places the mutated module in the mutant copy, and a module bound into the pair adds the comparisons of its ``UNPAIRED`` names.
+
+A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a task that proves the condition in the unit that drives that input. A mutant that differs at an output of its unit is placed in the unit that contains it by a SystemVerilog configuration, and the reader of that output carries a task of its own. The proof counts only if every task ends in PASS by k-induction. A bounded check, a time-out or a missing proof file fails the run.
 
 The proved rows are listed in the table below. Each proof runs SymbiYosys with smtbmc and k-induction, with yices at depth 4, except M111, which needs bitwuzla at depth 3.
 
@@ -645,7 +649,7 @@ M129   Training control, clear of          The miter of M105 with this mutant
 
 The M110 proof covers the two readers of req_type, the power manager and the message scheduler. That no other block reads it is taken from the connections in ``jj_dll``, and is not proved.
 
-Until this version the M61 miter connected tx_trained and rx_switch_placed of both copies to implicit one-bit nets, which were not inputs of the miter, so its proof held tx_trained low above lane 0. Both are now inputs of the miter and free in every cycle.
+Until this version the M61 miter connected tx_trained and rx_switch_placed of both copies to implicit one-bit nets, which were not inputs of the miter, so its proof held tx_trained low above lane 0. Both are now inputs of the miter and free in every cycle. The register lists that were written by hand in the miters of M105, M110 and M129 lacked count_ready_q and init_q of the training control, which ``pairs.svh`` now compares.
 
 7.2 History of the table
 ------------------------
