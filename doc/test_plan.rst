@@ -629,7 +629,7 @@ A proved row is not a waiver. ``scripts/mutants.py prove`` runs the proof of eve
 
 These comparisons are not written by hand. Before the proof, ``scripts/mutants.py`` elaborates each task, takes the outputs of the clean copy from slang, with the outputs of its interface ports, and its registers from the Yosys netlist as read, with every element of an unpacked array and every latch as a register of its own. It writes one assertion for each into ``pairs.svh``, which the miter includes, so the comparisons follow the outputs and registers of the unit without a change to the miter. An output or register that is equal only under a condition is named in the string parameter ``UNPAIRED`` of the miter and compared there. The proof fails before it runs when a name in ``UNPAIRED`` matches no output or register of the clean copy, when a register is found in one copy only or carries no name, when the design holds a memory, or when a miter with two copies does not include ``pairs.svh``. The miters of M105, M129 and M110 share one pair of power managers (``power_mgr_pair.sv``) with every port connected by name. The configuration of each proof places the mutated module in the mutant copy, and a module bound into the pair adds the comparisons of its ``UNPAIRED`` names.
 
-A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a task that proves the condition in the unit that drives that input. A mutant that differs at an output of its unit is placed in the unit that contains it by a SystemVerilog configuration, and the reader of that output carries a task of its own. The proof counts only if every task ends in PASS by k-induction. A bounded check, a time-out or a missing proof file fails the run.
+A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a task that proves the condition in the unit that drives that input. A mutant that differs at an output of its unit is placed in the unit that contains it by a SystemVerilog configuration, and the reader of that output carries a task of its own. The proof counts only if every task ends in PASS by k-induction. A bounded check, a time-out (3,600 s for the tasks of one proof, the same limit as the tests of a row) or a missing proof file fails the run.
 
 The proved rows are listed in the table below. Each proof runs SymbiYosys with smtbmc and k-induction, with yices at depth 4, except M111, which needs bitwuzla at depth 3.
 
