@@ -589,6 +589,8 @@ const_flip     ``1'b0`` and ``1'b1`` swapped
 drop_reset     A register keeps its value in its reset branch
 swap_select    Arms of a select on one line swapped
 swap_arms      Arms of a select whose condition ends the line before swapped
+swap_name      One signal replaced by another of the same type, in rows
+               written by hand
 =============  ===============================================================
 
 7.1 Kills, proofs and waivers
@@ -641,9 +643,15 @@ M112   Training control, count_ready_q     Miter of the training control at LANE
 M129   Training control, clear of          The miter of M105 with this mutant
        trained_live only on reset and
        DISABLED together
+M138   Retry controller, read_here on      Miter of the retry controller at DEPTH 64, 128 and 256,
+       read_issue instead of read_want     the row of a bank compared while the bank is enabled, and
+                                           a task proving that the RAM wrapper ignores the row of a
+                                           disabled access
 =====  ==================================  =========================================================
 
 The M110 proof covers the two readers of req_type, the power manager and the message scheduler. That no other block reads it is taken from the connections in ``jj_dll``, and is not proved.
+
+M138 differs from the clean RTL only while a read is wanted and held back, by an offered replay not yet taken or by a clear. new_ok is low then, so no bank is enabled and only the row of a disabled bank changes. The RAM wrapper task of its proof runs at WIDTH 8 from equal contents, with the row free while the bank is disabled, and not at the 1,920 bits of a bank, because at that width the proof was still in elaboration after 16 minutes, when it was stopped, and at WIDTH 64 its base case had not ended after 15 minutes. That every data bit of the wrapper is the same logic on the shared enable, write enable, row and sleep is read from its code and not proved.
 
 7.2 History of the table
 ------------------------
@@ -653,6 +661,7 @@ No row's old or new text has been rewritten. The changes made to rows after thei
 - Redrawn: M31 and M32 were drawn in place of M05 and M19, whose lines had gone, M33 to keep thirty live rows, and M34 to M39 after M08, M09, M17, M21, M22 and M33 were dropped, the packer rows with the packer split. M72 and M73 were drawn in place of M48 and M36, whose waivers had not been proved, and M79 in place of the survivor M75.
 - Tests rewritten: the AUTO_WIDTH test was added to M40, M41 and M42 before their first recorded run, because the random width test alone, which runs with SW_WIDTH, did not kill them. The reorder buffer test was added to M66 and the lost-grant tests to M89, each after the row survived.
 - Moved: M01, M14, M15, M63, M65, M75 and M78 took the file and line that their unchanged lines took in the training control and the power manager.
+- Added by hand: M137 and M138 were written on the bank address lines of the retry controller changed in this version, beside M136 from ``scripts/mutants.py draw --since``. The draw takes one row per line and finds no operator on the bank_addr line, whose arms hold part selects, so M137 swaps those arms and M138 reads read_issue for read_want on the line of M136.
 - Status rewritten: M18 was waived without a proof and M61 survived. Both were then proved and counted as the two waivers, and are now proved rows. M36 and M48, waived without a proof, and the survivor M75 were dropped while their lines stood in the RTL.
 
 Every row dropped with its line gone was checked against the history of the table and of the RTL. The survivors M36, M48 and M75 come back as M111, M110 and M112, with their original faults on the lines that now reseed the lane scrambler, reset req_type in the control arbiter and reset count_ready_q in the training control. The rows in the table below were killed when they were dropped, and their logic still stands on another line, so each comes back with its original fault on the line that now does that job. M14 and M96 were live rows until this version, whose lines the training control changed when its lane fields became flat inputs and its limit compares were registered, and they are dropped here. M99, M100 and M126 lost their lines when the training timer was extended to the INIT wait for the far first flit, in this version, and come back as M133 to M135.
@@ -689,13 +698,13 @@ The state of the table is listed below. The rows drawn or brought back in this v
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      104   Each by a test named in its row
-Proved      7     M18, M61, M105, M110, M111, M112 and M129
+Killed      106   Each by a test named in its row
+Proved      8     M18, M61, M105, M110, M111, M112, M129 and M138
 Waived      0
 Survived    0
 Dropped     24    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
-Total       135
+Total       138
 ==========  ====  ================================================================
 
 The fault of the dropped M36 came back as M111 on the same line, survived its test and is proved equivalent by ``scripts/mutants.py prove M111`` at LANES 4, 8 and 16 at every output that the Juja-DLL Interface Specification, section 5.5, defines, with the word of a lane compared only from its first RESEED word after an enable, because the specification leaves the scrambler state undefined until then and the mutant differs only there.
