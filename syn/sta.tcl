@@ -114,6 +114,37 @@ foreach pin [all_registers -data_pins] {
   }
 }
 
+# Leaf cells with their area, macros counted apart, and the ENA and SE
+# pins of the ICG cells
+set area 0.0
+set cells 0
+set macros 0
+set gate_pins {}
+foreach cell [get_cells -hierarchical *] {
+  set lib_cell [get_property $cell liberty_cell]
+  if {$lib_cell eq "NULL" || $lib_cell eq ""} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [get_property $lib_cell area]}]
+  if {[get_name $lib_cell] eq $env(STA_MACRO)} {
+    incr macros
+  }
+  if {[string match ICG* [get_name $lib_cell]]} {
+    foreach name {ENA SE} {
+      lappend gate_pins [get_pins [get_full_name $cell]/$name]
+    }
+  }
+}
+
+# The clock gating hold of ENA and SE is checked with the flop hold, so a
+# miss there shows in the hold columns and fails the run
+set gate_names {}
+foreach pin $gate_pins {
+  dict set gate_names [get_full_name $pin] 1
+}
+lappend other_ends {*}$gate_pins
+
 # Every failing endpoint, worst path only
 foreach {check delay ends} [list setup max {} hold min $other_ends macro_hold min $macro_pins] {
   if {$check ne "setup" && ![llength $ends]} {
@@ -131,7 +162,7 @@ foreach {check delay ends} [list setup max {} hold min $other_ends macro_hold mi
                       -endpoint_path_count 1 -slack_max -1e-15] {
     set pins [path_pins $path_end]
     set end [register_name [lindex $pins 0]]
-    if {$check eq "macro_hold"} {
+    if {$check eq "macro_hold" || [dict exists $gate_names [get_full_name [lindex $pins 0]]]} {
       set end [get_full_name [lindex $pins 0]]
     }
     puts [format "%s %.1f %s %s THROUGH %s" $label [expr {[$path_end slack] * 1e12}] \
@@ -139,48 +170,30 @@ foreach {check delay ends} [list setup max {} hold min $other_ends macro_hold mi
   }
 }
 
-# Leaf cells with their area, macros counted apart, and the enable pins of
-# the ICG cells
-set area 0.0
-set cells 0
-set macros 0
-set gate_pins {}
-foreach cell [get_cells -hierarchical *] {
-  set lib_cell [get_property $cell liberty_cell]
-  if {$lib_cell eq "NULL" || $lib_cell eq ""} {
-    continue
-  }
-  incr cells
-  set area [expr {$area + [get_property $lib_cell area]}]
-  if {[get_name $lib_cell] eq $env(STA_MACRO)} {
-    incr macros
-  }
-  if {[string match ICG* [get_name $lib_cell]]} {
-    lappend gate_pins [get_pins [get_full_name $cell]/ENA]
-  }
-}
-
 # ============================================================================
 # Clock gates
 # ============================================================================
 
-# The enable of an ICG cell is timed by the cell's clock gating check. The
-# worst setup and hold path into the enable pins is reported, and a GATE
-# line gives the number of cells and the worst slack of each check.
+# The ENA and SE pins of an ICG cell are timed by the cell's clock gating
+# check. The worst setup and hold path into them is reported, and a GATE
+# line gives the number of cells and the worst setup and hold slack at the
+# slow and then at the fast corner.
 if {[llength $gate_pins]} {
   report_checks -to $gate_pins -path_delay max -digits 1
   report_checks -to $gate_pins -path_delay min -digits 1
   set gate_slack {}
-  foreach delay {max min} {
-    set path_ends [find_timing_paths -to $gate_pins -path_delay $delay -group_path_count 1 \
-                     -endpoint_path_count 1]
-    if {[llength $path_ends]} {
-      lappend gate_slack [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
-    } else {
-      lappend gate_slack none
+  foreach corner {WC BC} {
+    foreach delay {max min} {
+      set path_ends [find_timing_paths -to $gate_pins -path_delay $delay -scene $corner \
+                       -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $path_ends]} {
+        lappend gate_slack [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+      } else {
+        lappend gate_slack none
+      }
     }
   }
-  puts [format "GATE %d %s %s" [llength $gate_pins] {*}$gate_slack]
+  puts [format "GATE %d %s %s %s %s" [expr {[llength $gate_pins] / 2}] {*}$gate_slack]
 }
 
 # A netlist with no timed path of a kind reports none for that slack
