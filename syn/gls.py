@@ -2,8 +2,9 @@
 # ============================================================================
 # gls.py : Gate-level runs of laid-out units on their testbenches
 # ============================================================================
-"""Usage: syn/gls.py UNIT [BUILD] or syn/gls.py all [BUILD]"""
+"""Usage: syn/gls.py UNIT|PART [BUILD]"""
 
+import json
 import os
 import re
 import subprocess
@@ -101,8 +102,35 @@ def check_commit(unit, build):
                          "so run it in a copy of the sources at that commit")
 
 
-def prepare(unit, build):
-    """Flattened netlist, macro model and RTL-port wrapper of one unit."""
+def netlist_widths(text, top):
+    """Width of every port of the flattened netlist's top, by name."""
+    body = re.search(rf"^module {top}\b.*?^endmodule", text, re.MULTILINE | re.DOTALL).group(0)
+    declaration = re.compile(r"^\s*(?:input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\\?\S+)\s*;", re.MULTILINE)
+    return {match.group(3): abs(int(match.group(1)) - int(match.group(2))) + 1 if match.group(1) else 1
+            for match in declaration.finditer(body)}
+
+
+def width_guard(module, build, widths):
+    """Stop at time zero when the instance's parameters give other port widths.
+
+    A part is cut with the parameters of the build, while the RTL module
+    stands wherever the unit places it. The gate build passes -Wno-fatal,
+    under which Verilator would only warn about a width mismatch.
+    """
+    checks = "\n".join(f"    if ($bits({port.lstrip(chr(92))}) != {width}) "
+                        f"$fatal(1, \"{module} netlist has {port.lstrip(chr(92))} of {width} bits at {build}\");"
+                        for port, width in widths.items())
+    return f"  initial begin\n{checks}\n  end\n\n"
+
+
+def prepare(unit, build, module=None):
+    """Flattened netlist, macro model and RTL-port wrapper of one unit.
+
+    For a layout part, unit is the part and module the RTL module that its
+    netlist stands in for.
+    """
+    part = module is not None
+    module = module or unit
     base = BUILD_DIR / "pnr" / build / unit / "results" / "asap7" / unit / "base"
     netlist = base / "6_final.v"
     if not netlist.is_file():
@@ -140,31 +168,54 @@ write_verilog -noattr {gate / "netlist.v"}
     header = re.search(rf"module {unit}_gate\s*\((.*?)\);", text, re.DOTALL)
     ports = [port.strip() for port in header.group(1).split(",")]
     connections = ",\n".join(f"      .{port} ({port.lstrip(chr(92))})" for port in ports)
+    guard = width_guard(module, build, netlist_widths(text, f"{unit}_gate")) if part else ""
     (gate / "wrapper.sv").write_text(
-        f"{rtl_header(unit)}\n);\n\n  {unit}_gate u_gate (\n{connections}\n  );\n\nendmodule\n")
-    (gate / "unit").write_text(unit + "\n")
+        f"{rtl_header(module)}\n);\n\n{guard}  {unit}_gate u_gate (\n{connections}\n  );\n\nendmodule\n")
+    (gate / "unit").write_text(module + "\n")
     return gate
 
 
 def whole_unit(part):
-    """Unit that a layout part belongs to, or None for a whole unit."""
+    """Unit and kept instances of a layout part, or None for a whole unit."""
     for line in (ROOT / "syn" / "pnr" / "parts").read_text().splitlines():
         words = line.split("#")[0].split()
         if words and words[0] == part:
-            return words[1]
+            return words[1], words[2:]
     return None
+
+
+def part_module(part, unit, instances, build):
+    """RTL module of a part that is one submodule, as the cut named its type.
+
+    A part of several instances or of the unit's own logic has ports that
+    no RTL module has, so it has no mixed run.
+    """
+    if len(instances) != 1 or instances[0] == "own" or "*" in instances[0]:
+        raise SystemExit(f"gls: {part} is a layout part of {unit} with the instances {' '.join(instances)}, "
+                         "and only a part of one submodule runs in the unit's testbench")
+    cut = BUILD_DIR / "pnr" / build / part / "part" / "unit.json"
+    if not cut.is_file():
+        raise SystemExit(f"gls: {part} has no cut netlist at {build} ({cut.name})")
+    modules = json.loads(cut.read_text())["modules"]
+    tops = [name for name in modules if name.split("$")[0] == unit]
+    if len(tops) != 1 or instances[0] not in modules[tops[0]]["cells"]:
+        raise SystemExit(f"gls: the cut of {part} has no instance {instances[0]} of {unit}")
+    return modules[tops[0]]["cells"][instances[0]]["type"].split("$")[0]
 
 
 def main():
     unit = sys.argv[1]
     build = sys.argv[2] if len(sys.argv) > 2 else "4-64-4"
+
+    # A part of one submodule runs in its unit's testbench, with the rest
+    # of the unit as RTL
     whole = whole_unit(unit)
-    if whole:
-        raise SystemExit(f"gls: {unit} is a layout part of {whole}, whose testbench needs the whole unit")
-    if unit not in CASES:
-        raise SystemExit(f"gls: no testbench case for {unit}")
-    test, case = CASES[unit]
-    gate = prepare(unit, build)
+    module = part_module(unit, *whole, build) if whole else None
+    tested = whole[0] if whole else unit
+    if tested not in CASES:
+        raise SystemExit(f"gls: no testbench case for {tested}")
+    test, case = CASES[tested]
+    gate = prepare(unit, build, module)
     environment = {**os.environ, "JJ_GATE": str(gate), "JJ_BUILD_DIR": str(BUILD_DIR / "gls" / build / "sim")}
     result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider",
                              f"{test}::{case}", "-q"], cwd=ROOT, env=environment)
