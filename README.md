@@ -50,7 +50,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make model` | Protocol models with rumur, not part of CI |
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
-| `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
+| `make gls` | The routed netlist of each laid-out unit on its own unit testbench, and that of a layout part of one submodule on its unit's testbench with the rest of the unit as RTL, not part of CI |
 | `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of the top-level test `bringup` as that netlist in Icarus through cocotb (about 31 minutes in all, at most 7.1 GB in one step), not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
@@ -102,7 +102,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
+| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (`syn/README.rst`, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks no path without logic meets the 50 ps hold of the RAM macro at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`, jj_replay_buf -5.3 ps on 1,920 pins at 4-64-4) and leaves it to layout. Any other hold miss fails `make synth`. `u_datapath_gate` timed alone missed hold at FF by 1.4 ps (in `make synth SYNTH_BUILD=4-64-4` on commit 9e4fd29), on the path from its clock input through the ICG cell to its output port `clk_gated`, which the constraints checked as data against the minimum output delay. That port carries the gated clock, so it now gets a generated clock and no output delay, and the gating checks of the cell are timed as before. On this version `make synth-u_datapath_gate.4-64-4` and `make synth-u_datapath_gate.16-256-4` meet every check, with setup slack 1,252.5 ps at SS and 1,286.9 ps at FF and gating hold slack 45.2 ps at ENA and 39.1 ps at SE at FF, and its hold columns read none because it has no flop and no data output. `make synth-u_msg_sched.4-64-4`, `make synth-u_fec_dec.4-64-4` (whose two gates drive clock pins inside the unit) and `make synth-jj_dll.4-64-4` give the same netlist and STA report as before the change. The full `make synth` has not been run with the new constraints, and no layout run has been repeated with them. The hold of a clock gating check is reported in the STA log of each run but is not part of the pass rule of `make synth` (Juja-DLL Synthesis and Timing, section 2.1). The full run at 16-256-4 on commit d2c02dc, before this change, failed on this row as well. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 on commit d2c02dc misses setup at the slow corner by 119.4 ps (Juja-DLL Synthesis and Timing, section 4). Every unit meets setup and hold at both corners when timed alone, and the whole block meets hold at both corners. The failing path starts at a flop of the retry controller, runs through its window compare to `replay.new_ok`, through `payload.ready` and `replay.new_take` in the flit builder, and back to the bank address select of the replay buffer, which drives the eight macros of a bank through small gates that synthesis does not buffer for load (about 290 ps each on the last two). The same path met setup with 48.1 ps in the previous full run on an older RTL, and the whole block at 4-64-4 meets setup with 24.4 ps on commit 9e4fd29. No fix has been tried in this version, so this is one attempt. A register on `replay.new_ok` or on the bank address changes when a new flit is written and needs its own verification. The later commits of this version change only the power manager in the design. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`. On this version the limit compares are registered, and `make synth-u_power_mgr.4-64-4` and `make synth-u_power_mgr.16-256-4` meet setup and hold at both corners (Juja-DLL Synthesis and Timing, section 5.4). |
 | Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9e4fd29, with the ICG cell and `scan_en`, in one run of the target (1,830 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word, as the testbench's Verilator runs have them. The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See `syn/README.rst`, section 11. |
