@@ -50,7 +50,7 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make model` | Protocol models with rumur, not part of CI |
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
-| `make gls` | The routed netlist of each laid-out unit on its own unit testbench, not part of CI |
+| `make gls` | The routed netlist of each laid-out unit on its own unit testbench, and that of a layout part of one submodule on its unit's testbench with the rest of the unit as RTL, not part of CI |
 | `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of the top-level test `bringup` as that netlist in Icarus through cocotb (about 31 minutes in all, at most 7.1 GB in one step), not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
@@ -102,7 +102,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block, and a part has no testbench, so `make gls` does not run parts. |
+| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (`syn/README.rst`, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9e4fd29 jj_replay_buf missed it by 5.3 ps on 1,920 pins. In the full run at 16-256-4 on commit ae62f66 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. The unit rows of the full run at 16-256-4 were measured before this rule, and only its whole-block step was repeated with it. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. No layout run has been repeated with these constraints. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 on commit ae62f66 passed in one run, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 22.9 ps, on a path from a flop of the retry controller (named after its selective queue) through `replay.new_ok` and `replay.new_take` in the flit builder to the sleep register of a replay bank. The previous run, on commit d2c02dc, missed setup by 119.4 ps on a path through the same two signals, which ended at the replay macro address. Commit ae62f66 takes the bank address from the row of a read or else the write slot, so the address no longer waits for the take. The change of commit ae62f66 is the first fix tried on the path, and this run is its only check at 16-256-4. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`. On this version the limit compares are registered, and `make synth-u_power_mgr.4-64-4` and `make synth-u_power_mgr.16-256-4` meet setup and hold at both corners (Juja-DLL Synthesis and Timing, section 5.4). |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
