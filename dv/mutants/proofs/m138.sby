@@ -29,3 +29,4 @@ sram: prep -top m138_sram
 {proof}/m138_miter.sv
 {proof}/m138_sram.sv
 {mutant}
+{pairs}

@@ -32,7 +32,7 @@ module m138_sram
   jj_sram_sp #(
       .WORDS(BANK_ROWS),
       .WIDTH(WIDTH)
-  ) u_clean (
+  ) u_clean_row (
       .clk  (clk),
       .en   (en),
       .we   (we),
@@ -45,7 +45,7 @@ module m138_sram
   jj_sram_sp #(
       .WORDS(BANK_ROWS),
       .WIDTH(WIDTH)
-  ) u_mutant (
+  ) u_mutant_row (
       .clk  (clk),
       .en   (en),
       .we   (we),
@@ -60,7 +60,8 @@ module m138_sram
   // ==========================================================================
   // The RAM has no reset, so the two copies start from equal contents. The
   // rows differ only while the bank is disabled, as in the retry controller
-  // with M138. The proof runs at a reduced WIDTH, because with a 1,920-bit
+  // with M138. The copies hold a memory, which pairs.svh cannot compare, so
+  // they are named apart from the miters and compared here. The proof runs at a reduced WIDTH, because with a 1,920-bit
   // word it was still in elaboration after 16 minutes.
 
   always_comb begin
@@ -69,12 +70,12 @@ module m138_sram
     end
     if (!started) begin
       for (int i = 0; i < BANK_ROWS; i++) begin
-        assume (u_clean.g_slice[0].memory[i] == u_mutant.g_slice[0].memory[i]);
+        assume (u_clean_row.g_slice[0].memory[i] == u_mutant_row.g_slice[0].memory[i]);
       end
-      assume (u_clean.g_slice[0].slice_read == u_mutant.g_slice[0].slice_read);
+      assume (u_clean_row.g_slice[0].slice_read == u_mutant_row.g_slice[0].slice_read);
 `ifndef SYNTHESIS
-      assume (u_clean.word_kept == u_mutant.word_kept);
-      assume (u_clean.read_kept == u_mutant.read_kept);
+      assume (u_clean_row.word_kept == u_mutant_row.word_kept);
+      assume (u_clean_row.read_kept == u_mutant_row.read_kept);
 `endif
     end
   end
@@ -87,8 +88,8 @@ module m138_sram
   // The model returns X while no written word was read, so the data is
   // compared only while read_kept is high
   always_comb begin
-    assert (u_clean.read_kept == u_mutant.read_kept);
-    if (u_clean.read_kept) begin
+    assert (u_clean_row.read_kept == u_mutant_row.read_kept);
+    if (u_clean_row.read_kept) begin
       assert (clean_rdata == mutant_rdata);
     end
   end
@@ -100,11 +101,11 @@ module m138_sram
 
   always_comb begin
     for (int i = 0; i < BANK_ROWS; i++) begin
-      assert (u_clean.g_slice[0].memory[i] == u_mutant.g_slice[0].memory[i]);
+      assert (u_clean_row.g_slice[0].memory[i] == u_mutant_row.g_slice[0].memory[i]);
     end
-    assert (u_clean.g_slice[0].slice_read == u_mutant.g_slice[0].slice_read);
+    assert (u_clean_row.g_slice[0].slice_read == u_mutant_row.g_slice[0].slice_read);
 `ifndef SYNTHESIS
-    assert (u_clean.word_kept == u_mutant.word_kept);
+    assert (u_clean_row.word_kept == u_mutant_row.word_kept);
 `endif
   end
 
