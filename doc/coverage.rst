@@ -181,7 +181,7 @@ An arm of a function whose only statement is a return statement records no hit i
 
 Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate.
 
-The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. The timer is loaded whenever nothing is missing, and when it reads 0 with a sequence missing it expires, which is a go-back trigger and loads it as well. A timer at 0 is therefore loaded in every cycle in which it is not cleared, whatever GOBACK_TIMEOUT holds.
+The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. The timer is loaded whenever nothing is missing, and when it reads 0 with a sequence missing it expires, which is a go-back trigger and loads it as well, or a fill in that cycle loads it. A timer at 0 is therefore loaded in every cycle in which it is not cleared, whatever GOBACK_TIMEOUT holds.
 
 5 Functional coverage results
 =============================

@@ -617,7 +617,7 @@ A selective request is stamped once. The hole's timer starts at RETRY_TIMEOUT wh
 
 A go-back request is stamped once, as RETRY with g = 1. Another go-back trigger while it waits to be stamped is merged with it. When it is requested, every tracked hole becomes untracked and its pending requests are dropped. H and the stored flits are kept, so the flits resent by the walk fill the missing sequences and the others are discarded as duplicates. Later gaps above H are tracked again as usual.
 
-The go-back timer runs while any sequence below H is missing. It is held at GOBACK_TIMEOUT while nothing is missing, and it is loaded again whenever R advances, a missing sequence is filled or a go-back is requested. When it expires, the receiver requests a go-back. This covers a lost go-back request and a flit lost again during a walk, whether or not its sequence is tracked. A hole filled in the cycle in which its timer expires counts as filled.
+The go-back timer runs while any sequence below H is missing. It is held at GOBACK_TIMEOUT while nothing is missing, and it is loaded again whenever R advances, a missing sequence is filled or a go-back is requested. When it expires, the receiver requests a go-back. This covers a lost go-back request and a flit lost again during a walk, whether or not its sequence is tracked. A hole filled in the cycle in which its timer expires counts as filled. A missing sequence filled in the cycle in which the go-back timer expires also counts as filled, so the timer is loaded again and no go-back is requested.
 
 7.5 Header stamping
 -------------------

@@ -216,7 +216,8 @@ module jj_rx_check
   // Go-back triggers
   // ==========================================================================
   // The go-back timer runs while any sequence below H is missing, tracked or
-  // not, so a hole lost again during a go-back walk is still recovered.
+  // not, so a hole lost again during a go-back walk is still recovered. A
+  // fill in the cycle of a hole or go-back expiry counts as filled first.
 
   timer_t go_back_timer;
   logic   go_back_pending;
@@ -224,8 +225,8 @@ module jj_rx_check
   logic   trigger;
   logic   timer_restart;
 
-  assign timer_expired = missing != '0 && go_back_timer == '0;
-  assign trigger = table_full || |(hole_expired & hole_repeated) ||
+  assign timer_expired = missing != '0 && go_back_timer == '0 && !fill;
+  assign trigger = table_full || |(hole_expired & hole_repeated & ~hole_hit) ||
       (good_data && beyond) || rob.overflow || timer_expired;
   assign timer_restart = trigger || release_moved || fill || missing == '0;
 
@@ -247,6 +248,7 @@ module jj_rx_check
   logic                 load_go_back;
   logic                 load_hole;
   logic [HOLE_BITS-1:0] load_index;
+  logic                 load_drop;
   logic                 go_back_waiting;
 
   always_comb begin
@@ -263,13 +265,16 @@ module jj_rx_check
   assign load_hole       = slot_open && !go_back_pending && |(hole_valid & hole_pending);
   assign go_back_waiting = request.req_valid && request.req_go_back && !request.req_ready;
 
+  // The hole is filled or untracked at this edge, so its request is dropped
+  assign load_drop       = hole_hit[load_index] || trigger;
+
   always_ff @(posedge clk) begin
     if (clear) begin
       request.req_valid   <= 1'b0;
       request.req_go_back <= 1'b0;
       request.req_seq     <= '0;
     end else if (slot_open) begin
-      request.req_valid   <= load_go_back || load_hole;
+      request.req_valid   <= load_go_back || (load_hole && !load_drop);
       request.req_go_back <= load_go_back;
       request.req_seq     <= load_go_back ? rob.rel_seq : hole_seq[load_index];
     end

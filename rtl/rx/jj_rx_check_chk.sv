@@ -23,6 +23,9 @@ module jj_rx_check_chk
     input logic [  MAX_HOLES-1:0] hole_valid,
     input seq_t                   hole_seq         [MAX_HOLES],
     input logic                   forward,
+    input logic                   fill,
+    input seq_t                   fill_seq,
+    input logic                   trigger,
     input logic                   arrive,
     input logic                   trusted,
     input logic                   dec_uncorrectable,
@@ -61,6 +64,15 @@ module jj_rx_check_chk
   ) && $stable(
       req_seq
   ));
+
+  // No selective request for a hole that is filled or untracked as it loads
+  filled_request_dropped :
+  assert property ((!req_valid || req_ready) && fill |=> !(req_valid && !req_go_back && req_seq == $past(
+      fill_seq
+  )));
+
+  go_back_drops_requests :
+  assert property ((!req_valid || req_ready) && trigger |=> !(req_valid && !req_go_back));
 
   // Sequence window
   release_single_step :
@@ -117,6 +129,9 @@ bind jj_rx_check jj_rx_check_chk #(
     .hole_valid       (hole_valid),
     .hole_seq         (hole_seq),
     .forward          (forward),
+    .fill             (fill),
+    .fill_seq         (hdr.seq),
+    .trigger          (trigger),
     .arrive           (arrive),
     .trusted          (trusted),
     .dec_uncorrectable(dec.uncorrectable),

@@ -301,10 +301,11 @@ class Tracker:
                 alloc[i] = next_hole
                 next_hole = (next_hole + 1) % SEQ_SPACE
 
-        timer_expired = self.missing != 0 and self.go_back_timer == 0
+        # A fill in the cycle of an expiry counts as filled first
+        timer_expired = self.missing != 0 and self.go_back_timer == 0 and not fill
         trigger = (
             table_full
-            or any(e and h.repeated for e, h in zip(expired, holes))
+            or any(e and h.repeated and not f for e, h, f in zip(expired, holes, hit))
             or (good_data and beyond)
             or timer_expired
         )
@@ -320,7 +321,9 @@ class Tracker:
         go_back_waiting = slot_valid and slot_go_back and not ready
         if slot_open:
             seq_out = release if load_go_back else holes[load_index].seq
-            self.slot = (load_go_back or load_hole, load_go_back, seq_out)
+            # A hole filled or untracked at this edge has its request dropped
+            load_drop = hit[load_index] or trigger
+            self.slot = (load_go_back or (load_hole and not load_drop), load_go_back, seq_out)
         events.go_back = trigger and not self.go_back_pending and not go_back_waiting
         if trigger and not load_go_back and not go_back_waiting:
             self.go_back_pending = True

@@ -365,13 +365,6 @@ async def link_down_mid_run(dut):
         await bench.run(4)
 
 
-# ============================================================================
-# Known issues
-# ============================================================================
-# These fail on this version and run from their own pytest items, marked as
-# expected failures. They are listed in README.md, section 4.
-
-
 @cocotb.test()
 async def second_expiry_fill_same_cycle(dut):
     """The fill of a hole reaches the sequence stage in the cycle in which the
@@ -424,26 +417,93 @@ async def fill_as_request_loads(dut):
     assert not bench.requests_taken(21), f"request for the filled 21 stamped in {bench.requests_taken(21)}"
 
 
+@cocotb.test()
+async def request_at_go_back_trigger(dut):
+    """Two holes, with the request register held by the first. A flit beyond
+    the window reaches the sequence stage in the cycle in which the register
+    opens. The go-back drops the pending request of the second hole, so only
+    the request already in the register and the go-back are stamped
+    (Juja-DLL Interface Specification, section 7.4)."""
+    bench = await make_bench(dut)
+    bench.stream(2, range(20))
+    await bench.run(30)
+
+    # Holes 20 and 21, with the register closed from now on
+    bench.req_ready["default"] = False
+    bench.stream(bench.cycle + 1, [22, 23])
+    await bench.run(SETTLE)
+    assert int(dut.req_valid.value) and int(dut.req_seq.value) == 20, "first request not waiting"
+
+    # d = DEPTH from R = 20 at the sequence stage as the register opens
+    stage = bench.cycle + 6
+    bench.data(stage - SEQ_STAGE, 20 + bench.depth)
+    for cycle in range(stage, stage + 4 * HOLE_TIMEOUT):
+        bench.req_ready[cycle] = True
+    await bench.run_until(stage + SETTLE)
+    assert bench.requests_taken(20) == [stage], f"first request taken in {bench.requests_taken(20)}"
+    assert not bench.requests_taken(21), f"request for 21 stamped in {bench.requests_taken(21)} after the go-back"
+    go_back_requests = bench.go_back_requests()
+    assert [seq for _, _, seq in go_back_requests] == [20], f"go-back requests {go_back_requests}"
+    assert len(bench.go_backs) == 1 and len(bench.window_errors) == 1
+
+    # The walk resends from R
+    bench.stream(bench.cycle + 1, range(20, 24))
+    await bench.run(SETTLE + 2 * HOLE_TIMEOUT)
+    bench.check_releases(24)
+    assert len(bench.go_back_requests()) == 1, "second go-back"
+    assert not bench.requests_taken(21)
+
+
+@cocotb.test()
+async def go_back_expiry_last_fill(dut):
+    """The last missing sequence is filled in the cycle in which the go-back
+    timer expires. The fill wins and no go-back is requested (Juja-DLL
+    Interface Specification, section 7.4)."""
+    bench = await make_bench(dut)
+    go_back_timeout = 100
+    dut.hole_timeout.value = 10 * go_back_timeout
+    dut.go_back_timeout.value = go_back_timeout
+    bench.stream(2, range(20))
+    await bench.run(30)
+
+    # One hole, and the go-back timer counting down with R held at it
+    hole = 20
+    bench.stream(bench.cycle + 1, [21, 22])
+    await bench.run(SETTLE)
+    await bench.tick()
+    now = bench.cycle - 1
+    timer = int(dut.u_rx_check.go_back_timer.value)
+    assert 0 < timer < go_back_timeout, f"go-back timer {timer}"
+
+    # The fill at the sequence stage in the cycle the timer reads zero
+    stage = now + timer
+    assert bench.cycle < stage - SEQ_STAGE, "expiry too close"
+    bench.data(stage - SEQ_STAGE, hole)
+    await bench.run_until(stage - 1)
+    await bench.tick()
+    rx = dut.u_rx_check
+    assert int(rx.go_back_timer.value) == 0, "go-back timer not at zero at the fill"
+    assert int(rx.arrive.value) and int(rx.hdr.value) >> 21 & (SEQ_SPACE - 1) == hole, "fill not at the sequence stage"
+    assert int(rx.missing.value) == 1, "the fill is not the last missing sequence"
+
+    await bench.run(3 * go_back_timeout)
+    bench.check_releases(23)
+    go_back_requests = bench.go_back_requests()
+    assert not bench.go_backs and not go_back_requests, (
+        f"go-back for the last fill at the go-back expiry: events {bench.go_backs}, requests {go_back_requests}")
+
+
 # ============================================================================
 # pytest items
 # ============================================================================
 
-HOLDING = "window_edge_run_release,hole_fill_at_timer_edges,link_down_mid_run"
+HOLDING = ",".join([
+    "window_edge_run_release", "hole_fill_at_timer_edges", "link_down_mid_run", "second_expiry_fill_same_cycle",
+    "fill_as_request_loads", "request_at_go_back_trigger", "go_back_expiry_last_fill",
+])
 
 
 @pytest.mark.parametrize("depth", [64, 256])
 def test_rx_check_edges(depth):
     run("jj_rx_check_tb", "test_rx_check_edges", sources=SOURCES, parameters={"DEPTH": depth},
         testcase=HOLDING)
-
-
-@pytest.mark.xfail(strict=False, reason="a hole filled as its second timer expires still triggers a go-back")
-def test_rx_check_second_expiry_fill():
-    run("jj_rx_check_tb", "test_rx_check_edges", sources=SOURCES, parameters={"DEPTH": 64},
-        testcase="second_expiry_fill_same_cycle")
-
-
-@pytest.mark.xfail(strict=False, reason="a request loaded in the cycle its hole is filled is still stamped")
-def test_rx_check_fill_as_request_loads():
-    run("jj_rx_check_tb", "test_rx_check_edges", sources=SOURCES, parameters={"DEPTH": 64},
-        testcase="fill_as_request_loads")
