@@ -76,9 +76,10 @@ RX checker and reorder    dv/unit/rx_check          Holes, go-back triggers, dup
                                                     DEPTH across the wrap, flits at d = DEPTH - 1
                                                     and d = DEPTH during a held run, copies of
                                                     forwarded and released flits, fills at the
-                                                    expiry of a hole timer, a fill as the request
-                                                    register opens, and link-down from the fill
-                                                    check to the middle of a run
+                                                    expiry of a hole timer or of the go-back
+                                                    timer, a fill or a go-back trigger as the
+                                                    request register opens, and link-down from the
+                                                    fill check to the middle of a run
 RX unpacker               dv/unit/rx_unpack         Random flits, full rate, latency, abort beat    Written
                                                     after link-down, invalid descriptor, packets
                                                     that end on the last slot of a flit or one
@@ -666,8 +667,9 @@ The M110 proof covers the two readers of req_type, the power manager and the mes
 No row's old or new text has been rewritten. The changes made to rows after their runs, and the rows drawn to replace others, are listed below.
 
 - Redrawn: M31 and M32 were drawn in place of M05 and M19, whose lines had gone, M33 to keep thirty live rows, and M34 to M39 after M08, M09, M17, M21, M22 and M33 were dropped, the packer rows with the packer split. M72 and M73 were drawn in place of M48 and M36, whose waivers had not been proved, and M79 in place of the survivor M75.
-- Tests rewritten: the AUTO_WIDTH test was added to M40, M41 and M42 before their first recorded run, because the random width test alone, which runs with SW_WIDTH, did not kill them. The reorder buffer test was added to M66 and the lost-grant tests to M89, each after the row survived.
+- Tests rewritten: the AUTO_WIDTH test was added to M40, M41 and M42 before their first recorded run, because the random width test alone, which runs with SW_WIDTH, did not kill them. The reorder buffer test was added to M66 and the lost-grant tests to M89, each after the row survived. The RX checker edge test was added to M140 to M143 before their first run, because the cases of design review rows W1 to W4 are in that test alone.
 - Moved: M01, M14, M15, M63, M65, M75 and M78 took the file and line that their unchanged lines took in the training control and the power manager.
+- Numbered: M140 to M143 were drawn as the next four rows and numbered from M140, clear of rows drawn on another branch at the same time.
 - Status rewritten: M18 was waived without a proof and M61 survived. Both were then proved and counted as the two waivers, and are now proved rows. M36 and M48, waived without a proof, and the survivor M75 were dropped while their lines stood in the RTL.
 
 Every row dropped with its line gone was checked against the history of the table and of the RTL. The survivors M36, M48 and M75 come back as M111, M110 and M112, with their original faults on the lines that now reseed the lane scrambler, reset req_type in the control arbiter and reset count_ready_q in the training control. The rows in the table below were killed when they were dropped, and their logic still stands on another line, so each comes back with its original fault on the line that now does that job. M14 and M96 were live rows until this version, whose lines the training control changed when its lane fields became flat inputs and its limit compares were registered, and they are dropped here. M99, M100 and M126 lost their lines when the training timer was extended to the INIT wait for the far first flit, in this version, and come back as M133 to M135.
@@ -704,13 +706,13 @@ The state of the table is listed below. The rows drawn or brought back in this v
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      104   Each by a test named in its row
+Killed      108   Each by a test named in its row
 Proved      7     M18, M61, M105, M110, M111, M112 and M129
 Waived      0
 Survived    0
 Dropped     24    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
-Total       135
+Total       139
 ==========  ====  ================================================================
 
 The fault of the dropped M36 came back as M111 on the same line, survived its test and is proved equivalent by ``scripts/mutants.py prove M111`` at LANES 4, 8 and 16 at every output that the Juja-DLL Interface Specification, section 5.5, defines, with the word of a lane compared only from its first RESEED word after an enable, because the specification leaves the scrambler state undefined until then and the mutant differs only there.
