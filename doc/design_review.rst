@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6, T8 and T9 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6, T8 and T9 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -257,6 +257,28 @@ V7   A retrain, a link-down or an abandoned change   Low       The idle and widt
      request stamped in the cycle before. It was               The WIDTH_GRANT of a change that a retrain    rx_grant_withheld_on_drop in every test.
      then stamped in RETRAIN ahead of the RETRAIN              keeps (row T6) is still wanted in RETRAIN.
      message.
+W1   A data flit fills a tracked hole in the cycle   Low       The RTL follows section 7.4. The go-back      RX checker unit test
+     in which the second timer of that hole                    trigger leaves out a repeated hole whose      second_expiry_fill_same_cycle at DEPTH 64
+     expires. The RX checker stored the flit and               fill is matched in the cycle of its expiry,   and 256.
+     freed the hole, but its go-back trigger took              by the fill match that the hole table update
+     the expiry of the repeated hole, so a needless            already uses.
+     go-back walk was requested.
+W2   The request register opens in the cycle in      Low       The RTL follows section 7.4. A selective      RX checker unit test fill_as_request_loads
+     which a pending hole is filled. It loaded the             request whose hole is filled at the load      at DEPTH 64 and 256. Checker assertion
+     selective request of that hole, which was                 edge is not loaded. A request already in the  filled_request_dropped.
+     stamped, and the far end resent a flit that               register when its hole is filled is still
+     the receiver discarded as a duplicate.                    stamped, because the register holds it for
+                                                               the stamp.
+W3   A go-back trigger in the cycle in which the     Low       The RTL follows section 7.4. No selective     RX checker unit test
+     request register loads a selective request.               request is loaded in the cycle of a go-back   request_at_go_back_trigger at DEPTH 64 and
+     The selective request was stamped ahead of the            trigger, and the go-back is loaded in the     256. Checker assertion
+     go-back, although a go-back drops the pending             next cycle as before.                         go_back_drops_requests.
+     requests of every hole.
+W4   The go-back timer expires in the cycle in       Low       A sequence filled in the cycle in which the   RX checker unit test
+     which the last missing sequence is filled. The            go-back timer expires counts as filled, as    go_back_expiry_last_fill at DEPTH 64 and
+     RX checker requested a go-back, and the                   for a hole timer, and the timer is loaded     256.
+     specification did not say whether the fill or             again (section 7.4).
+     the expiry wins.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review
