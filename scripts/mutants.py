@@ -280,7 +280,7 @@ def draw(args):
     else:
         quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     drawn = 0
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for key in order:
         relative, number, code, kind, variants = pool[key]
         if drawn == args.count or quota[kind] == 0 or (relative, code) in taken:
