@@ -126,7 +126,7 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on the RTL of this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (206 coverage files), and hold no run of ``make long``. In that run ``test_retrain_in_init`` failed before its lane drop, because of the timing of its trigger, which has been fixed since, so the retrain from INIT (``jj_power_mgr``, the branch listed in section 4 with no reason) is not in these figures.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` and recorded in commit 76cf4af, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (206 coverage files), and hold no run of ``make long``. The RTL has changed since in 33 files, among them the move of the training timers, the health timer and the CRC window out of the power manager into the training control and the single-return functions of section 4, so the figures and the line numbers of sections 3 and 4 are those of that earlier RTL. The later run of ``.ci/run`` at commit 22e3110 gave at least 99.6 % of lines and 97.6 % of branches in every unit in ``make coverage`` of ``make test``, and its tables are not kept in this document. In that run ``test_retrain_in_init`` failed before its lane drop, because of the timing of its trigger, which has been fixed since, so the retrain from INIT (``jj_power_mgr``, the branch listed in section 4 with no reason) is not in these figures.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
@@ -153,7 +153,7 @@ Every unit meets the target of 90 % of lines and 90 % of branches in these runs.
 4 Uncovered lines and branches
 ==============================
 
-Every line and branch that no run of section 3 hit is listed in the table below. The items are those that ``scripts/coverage.py`` reported for that run, and the reasons are those of ``scripts/coverage_reasons.tsv`` on this version, with a note where a test added since hits the item. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
+Every line and branch that no run of section 3 hit is listed in the table below. The items and the reasons are those that ``scripts/coverage.py`` reported for that run, with a note where a test added since hits the item. The reasons file has changed since, as described below the table. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
 
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 File                      Lines    Items             Reason
@@ -179,7 +179,7 @@ rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a r
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, and their reasons are removed. The figures and the table of this section were measured before that change.
 
-Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate.
+Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The training and health timers (rows at lines 667 and 716) are now in the training control, where each saturates inside the increment of its next-value assignment. Verilator records no point for that saturation, so it is neither counted nor reached, and its two reasons were removed from the reasons file. The DEPTH 128 arm of ``own_depth`` (row at line 121) is now written with a result variable, and the top-level build 8-128-64-3 of ``make test`` takes it (recorded on this version in ``test_hunt_edge_starved``), so its reason was removed as well.
 
 The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. The timer is loaded whenever nothing is missing, and when it reads 0 with a sequence missing it expires, which is a go-back trigger and loads it as well. A timer at 0 is therefore loaded in every cycle in which it is not cleared, whatever GOBACK_TIMEOUT holds.
 
@@ -312,6 +312,8 @@ The argument is also checked in simulation. The link testbench binds the checker
 ==================
 
 The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the top-level build with DEPTH 128 are not counted. An earlier run with coverage, on an earlier commit of this version, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches. Neither ``make test`` nor ``make long`` was run in full after the tests below were added, so no merged figure of this version includes them.
+
+``JJ_COVERAGE=1 make test`` was then started on commit ae62f66 with 3 workers into a build folder of its own, to be followed by ``make long`` and by ``make coverage`` of each kind of run. The machine was shared with a layout run and other simulations, and the run was ended by SIGTERM after 75 minutes, from outside the run, with 24 of the 255 tests of ``make test`` passed, none failed and no unit test started. ``make long`` was never started. The 24 coverage files are too few to stand for ``make test``, so no figure of that run is given, and sections 3 to 5 keep the figures of commit 76cf4af.
 
 The tests added since the run of section 3 were run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, and all of them passed. They are listed in the table below, with the real time of the simulation at seed 1 on the shared machine and the items that they hit.
 
