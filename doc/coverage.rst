@@ -313,7 +313,7 @@ The argument is also checked in simulation. The link testbench binds the checker
 
 The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the top-level build with DEPTH 128 are not counted. An earlier run with coverage, on an earlier commit of this version, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches. Neither ``make test`` nor ``make long`` was run in full after the tests below were added, so no merged figure of this version includes them.
 
-``JJ_COVERAGE=1 make test`` was then started on commit ae62f66 with 3 workers into a build folder of its own, to be followed by ``make long`` and by ``make coverage`` of each kind of run. The machine was shared with a layout run and other simulations, and the run was ended by SIGTERM after 75 minutes, from outside the run, with 24 of the 255 tests of ``make test`` passed, none failed and no unit test started. ``make long`` was never started. The 24 coverage files are too few to stand for ``make test``, so no figure of that run is given, and sections 3 to 5 keep the figures of commit 76cf4af.
+``JJ_COVERAGE=1 make test`` was then started on commit ae62f66 with 3 workers into a build folder of its own, to be followed by ``make long`` and by ``make coverage`` of each kind of run. The machine was shared with a layout run and other simulations. The run was stopped after 75 minutes, with 24 of the 255 tests of ``make test`` passed, none failed and no unit test started, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL. ``make long`` was never started. The 24 coverage files are too few to stand for ``make test``, so no figure of that run is given, and sections 3 to 5 keep the figures of commit 76cf4af.
 
 The tests added since the run of section 3 were run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, and all of them passed. They are listed in the table below, with the real time of the simulation at seed 1 on the shared machine and the items that they hit.
 
