@@ -102,22 +102,22 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Run in part, see `syn/README.rst`, section 9. Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (`syn/README.rst`, section 10). |
+| Layout (`make pnr`) | Run in part (Juja-DLL Synthesis and Timing, section 9). Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes on the RTL of this version (commit 9e4fd29). The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9e4fd29 jj_replay_buf missed it by 5.3 ps on 1,920 pins. In the full run at 16-256-4 on commit ae62f66 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. The unit rows of the full run at 16-256-4 were measured before this rule, and only its whole-block step was repeated with it. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. No layout run has been repeated with these constraints. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 on commit ae62f66 passed in one run, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 22.9 ps, on a path from a flop of the retry controller (named after its selective queue) through `replay.new_ok` and `replay.new_take` in the flit builder to the sleep register of a replay bank. The previous run, on commit d2c02dc, missed setup by 119.4 ps on a path through the same two signals, which ended at the replay macro address. Commit ae62f66 takes the bank address from the row of a read or else the write slot, so the address no longer waits for the take. The change of commit ae62f66 is the first fix tried on the path, and this run is its only check at 16-256-4. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`. On this version the limit compares are registered, and `make synth-u_power_mgr.4-64-4` and `make synth-u_power_mgr.16-256-4` meet setup and hold at both corners (Juja-DLL Synthesis and Timing, section 5.4). |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
-| Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9e4fd29, with the ICG cell and `scan_en`, in one run of the target (1,830 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word, as the testbench's Verilator runs have them. The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See `syn/README.rst`, section 11. |
-| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run by hand, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See `doc/formal.rst`. |
+| Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9e4fd29, with the ICG cell and `scan_en`, in one run of the target (1,830 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word, as the testbench's Verilator runs have them. The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
+| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run by hand, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 125 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129 and M138 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived or left as a survivor (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand because the draw finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. `retrain_reaches_entry` checks the 64 of a retraining end exactly on the wire, and the 8 of the end woken against it only to within one sequence, because the ports do not show when the far ALIGNED mark has crossed lane receive. `training_sequences` checks TRAIN, RETRAIN and WAKE against lower bounds. |
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. Its health timer runs from its entry to ACTIVE, so a HEALTH_TIMEOUT below that time retrains it again. The specification does not require HEALTH_TIMEOUT to exceed a 64-sequence training. The reset value of 4,096 cycles is safe, and no test uses a smaller one. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
-| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (section 8.3). `width_grants_lost` covers this. |
+| Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (Juja-DLL Interface Specification, section 8.3). `width_grants_lost` covers this. |
 | Coverage | The coverage figures of section 3 come from `make test` alone at commit 22e3110, and the tables of the Juja-DLL Coverage from `make test` at an earlier commit. The merge with `make long` has not been run on this version. A run of `make test` and `make long` with coverage on commit ae62f66 was stopped after 24 of the 255 tests of `make test` had passed, before any unit test and before `make long`, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL, so it gives no figure (Juja-DLL Coverage, section 6). The three reasons that matched no uncovered item are removed. The training and health timers now saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached, and the DEPTH 128 arm of `own_depth` in the power manager is taken by the 8-128-64-3 build of `make test`. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
-| Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See `doc/models.rst`. |
+| Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
 | CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. This version adds top-level tests, and `make mutants` now runs the whole table of 118 live rows, 17 of them with top-level tests, and the eight proofs. `.ci/run` on a clean clone at commit 22e3110, with CI=true and an empty HOME, on a machine shared with storm runs during its test stage, passed lint, elab, test (255 passed in 26 minutes), coverage and formal in 32 minutes, and its mutants stage was still running when this version was cut, so its whole time is not known and may exceed 45 minutes. |
