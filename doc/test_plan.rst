@@ -556,7 +556,7 @@ make measure     Share of cycles in SLEEP and wake     Reported, no limit       
 6 Runs
 ======
 
-CI runs make lint, make elab and make test on every change. make model runs the protocol models outside CI. Once every unit runs at the top level, CI adds make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (the one-line faults of section 7, each run against the tests named in its table row). make synth and make pnr run for a release.
+CI runs make lint, make elab and make test with coverage on for every change, then make coverage, make formal (SymbiYosys proofs of ordering, nothing lost or duplicated and bounded progress at small sizes, each property also run as concurrent SVA in Verilator) and make mutants (the one-line faults of section 7, each run against the tests named in its table row). make model runs the protocol models outside CI, and make synth and make pnr run for a release.
 
 The state of each run is listed in the table below.
 
@@ -564,7 +564,7 @@ The state of each run is listed in the table below.
 Run             State
 ==============  ==================================================================
 make lint       Built, every shipped build
-make elab       Built, default build
+make elab       Built, every shipped build
 make test       Built, unit and top-level tests
 make model      Built, both models
 make regs       Built, checks that the generated register files are current
@@ -582,7 +582,8 @@ make synth      Built, each unit and the whole block, default and layout builds,
 make pnr        Built for the 4-64-4 build unit by unit, not every unit laid out
                 yet (Juja-DLL Synthesis and Timing)
 make gls        Built, the routed netlist of a laid-out unit against its unit
-                testbench, not part of CI
+                testbench, or of a layout part of one submodule in its unit's
+                testbench with the rest of the unit as RTL, not part of CI
 ==============  ==================================================================
 
 7 Mutants
