@@ -236,7 +236,7 @@ The switch takes no flit slot, so under full load the TX stream stalls no longer
 
 Both buffers store the 240-byte payload of a flit in one 1,920-bit row of a ``jj_sram_sp`` bank. The wrapper is single-port without a write mask, like the ``fakeram7_64x256`` macro of the ASAP7 PDK, returns read data one cycle after the access, and adds a sleep input. Each bank has an access enable for reads and writes and its own sleep input, and the model in the wrapper returns unknown data after sleep to catch a read of lost contents. The reorder banks are split into 256-bit slices (seven of 256 bits and one of 128), one per macro. The replay banks are one slice of 1,920 bits, and the counts below assume that they map onto 8 macros per bank like the reorder banks.
 
-The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit whose bank is being read waits. The row of each bank follows a wanted read of that bank and otherwise the write slot, so the row does not wait for the take of the new flit. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
+The replay buffer has DEPTH/64 banks of 64 rows. Bank b holds the sequence numbers whose value modulo DEPTH lies in 64b to 64b + 63, at row SEQ[5:0]. The retry controller owns the single port of every bank and makes at most one write and one read per cycle, never in the same bank. A replay read has priority, and a new flit waits while a read of its bank is wanted. The row of each bank follows such a read and otherwise the write slot, so the row does not wait for the take of the new flit. A bank stays awake in the next cycle while it holds a live entry (U to N-1), holds N or N+1, or holds the replay on offer, and it is written only after a cycle awake. After reset only bank 0 is awake, so new flits start in the second cycle after reset. At DEPTH 64 the single bank is always awake, and a lightly loaded link keeps one bank awake.
 
 The reorder buffer cannot hold back its writes, so it is split by SEQ bit 0 into an even and an odd half, each addressed by SEQ[log2(DEPTH)-1:1] and built from banks of up to 64 rows. Each half takes one access per cycle, and a release read has the port of its half before any write. A release read takes the next flit and, from the other half, the one after it into an output queue of three payloads, when the queue has room for them. A flit read in cycle T returns in T+1 and can be released in T+2, so three entries are the fewest that keep one release per cycle, and in steady release each half is read in every other cycle. An arrival writes its half directly when the half is not read, has no skid entry to drain and its bank was awake in the cycle before. Otherwise it waits in the skid of its half, which holds four flits, and a half that is not read writes one skid entry to its bank per cycle. A release read of a flit that still waits in the skid takes it from the skid entry, which is then never written to its bank. The next flit in order goes straight to the output queue when the queue has room, with no SRAM write, and when the queue is empty and no read of the flits after it starts in the same cycle, it reaches the RX unpacker in that cycle (bypass).
 
