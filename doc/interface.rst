@@ -1065,6 +1065,9 @@ Header                    ACK and RETRY in one header           ACK is processed
                                                                 ACK is invalid
 Hole                      Fill and timer expiry                 The fill wins, and no request is
                                                                 sent
+Go-back timer             Fill of a missing sequence and        The fill wins, the timer is
+                          timer expiry                          loaded again and no go-back is
+                                                                requested
 Hole tracker              Fill and go-back request              The go-back is still sent
 Go-back request           Second trigger before the first is    Merged, one RETRY is sent
                           stamped
