@@ -50,7 +50,7 @@ near 11 on 8 cores.
 Proof           Unit and size               Engine           Method            Result   Time
 ==============  ==========================  ===============  ================  =======  ========
 crc_pipe        jj_crc_pipe, zero span      smtbmc yices     k-induction, 5    PASS     99 s
-                and 125 single-bit spans
+                and 123 single-bit spans
 rs_enc          jj_rs_enc, zero span and    smtbmc yices     k-induction, 3    PASS     66 s
                 every single-bit span
 fec_syndrome    jj_fec_dec syndrome stage,  abc pdr          PDR               PASS     24 s
@@ -154,7 +154,7 @@ segment, or the first or last bit of any of the 32 segments, so every
 segment and every group of the tree is reached. The network is made of AND
 gates with constants and XOR gates only, so it is affine in the span. A
 position anywhere in the span, and a free span, left the solver undecided
-within the time limit, so the remaining 1,830 single-bit spans are covered
+within the time limit, so the remaining 1,829 single-bit spans are covered
 by the unit tests and by the concurrent assertion ``crc_matches`` only.
 
 3.2 RS encoder
