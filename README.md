@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from a run of `.ci/run` on a clean clone at commit 22e3110. Later commits change the replay bank address of the retry controller (commit ae62f66) and the RX checker for design review rows W1 to W4, and these rows do not include those changes. The `make measure` rows were measured on commit 0a98864 of this version, whose later commits change the AUTO_WIDTH target after an abandoned step, the idle answer in RETRAIN and WAKE, the drop of the idle and width wants, the replay bank address and the RX checker for design review rows W1 to W4, and the measurement has not been repeated on them. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from a run of `.ci/run` on a clean clone at commit 22e3110. Later commits change the replay bank address of the retry controller (commit ae62f66) and the RX checker for design review rows W1 to W4, and these rows do not include those changes. The `make measure` rows were measured on commit f7f6ec3, whose RTL is that of this version, and every figure equals that of the earlier run on commit 0a98864. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
