@@ -107,7 +107,7 @@ The items below are open in this version. Each has its reason.
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 on commit ae62f66 passed in one run, with every unit and the whole block meeting setup and hold at both corners, and the RX checker and the whole block, run again on commit f7f6ec3 with the fixes of design review rows W1 to W4, pass with the same whole-block figures (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 22.9 ps, on a path from a flop of the retry controller (named after its selective queue) through `replay.new_ok` and `replay.new_take` in the flit builder to the sleep register of a replay bank. The previous run, on commit d2c02dc, missed setup by 119.4 ps on a path through the same two signals, which ended at the replay macro address. Commit ae62f66 takes the bank address from the row of a read or else the write slot, so the address no longer waits for the take. The change of commit ae62f66 is the first fix tried on the path, and this run is its only check at 16-256-4. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`. On this version the limit compares are registered, and `make synth-u_power_mgr.4-64-4` and `make synth-u_power_mgr.16-256-4` meet setup and hold at both corners (Juja-DLL Synthesis and Timing, section 5.4). |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
 | Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9e4fd29, with the ICG cell and `scan_en`, in one run of the target (1,830 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word, as the testbench's Verilator runs have them. The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
-| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run by hand, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
+| Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run outside make formal, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word is not taken into the alignment window while its live mark moves on with the old window contents. The lane is not aligned then, so the word can at most count towards the alignment search. No test shows an effect, and the failing check is kept out of `make formal` (`dv/formal/undecided/lane_first_word.sby`). |
 | Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129 and M138 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived or left as a survivor (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand, because the draw takes one row per line and finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
