@@ -915,7 +915,8 @@ class WidthMonitor:
 
     The sender's WIDTH_REQ names the width, the far end's WIDTH_GRANT must
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
-    with at most one RETRY in place of a count, and the switch flit starts at
+    with at most one RETRY in place of a count, the first one included, and
+    the switch flit starts at
     a wire-word count that is a multiple of 8. The first WIDTH_REQ of a
     widening starts on the wire only after every returning lane has sent a
     complete training sequence. The sender records the SEQ of the switch
@@ -934,6 +935,7 @@ class WidthMonitor:
         self.granted = 0
         self.count = None
         self.retries = 0
+        self.retry_index = None
         self.switch_index = None
         self.switches = []
         self.tx_switch = 0
@@ -962,6 +964,7 @@ class WidthMonitor:
             self.abandoned += 1
         self.count = None
         self.stopped = None
+        self.retry_index = None
         self.switch_index = None
         self.widening = None
 
@@ -981,6 +984,12 @@ class WidthMonitor:
     def flit(self, record):
         kind, fields = decode_msg(record.flit & 0x7FF)
         trusted = not (record.corrupted and record.outcome.crc_fail)
+
+        # A RETRY outside a countdown may stand in for countdown 31, which
+        # shows only when WIDTH_SWITCH 30 follows it on the next wire flit
+        retry_before = self.retry_index
+        idle = self.count is None and self.stopped is None
+        self.retry_index = record.index if kind == "RETRY" and idle else None
         if kind == "WIDTH_REQ":
             self.requested = fields["arg"]
             self._check_widening(record, fields["arg"])
@@ -1021,15 +1030,17 @@ class WidthMonitor:
                 self.switch_index = record.index + 1
                 self.count = None
         elif kind == "WIDTH_SWITCH":
-            if fields["arg"] != COUNTDOWN_START:
+            retry_first = fields["arg"] == COUNTDOWN_START - 1 and retry_before == record.index - 1
+            if fields["arg"] != COUNTDOWN_START and not retry_first:
                 self.error(f"wire flit {record.index}: countdown starts at {fields['arg']}")
             if self.granted != self.requested or not self.requested:
                 self.error(f"wire flit {record.index}: countdown for width code {self.requested} "
                            f"with grant {self.granted}")
             self.count = fields["arg"]
-            self.retries = 0
+            self.retries = int(retry_first)
+            self.retry_in_countdown += int(retry_first)
             self.placed = trusted
-            self.countdowns.append(record.index)
+            self.countdowns.append(record.index - int(retry_first))
             if self.count == 1:
                 self.switch_index = record.index + 1
                 self.count = None

@@ -146,9 +146,7 @@ def test_hunt_request_cluster_long(build):
     run("hunt_request_cluster", build, JJ_CYCLES=30000)
 
 
-# A selective RETRY takes the place of countdown 31 at cycle 22067, which the
-# specification allows and the countdown check of the link model rejects
+# A selective RETRY takes the place of countdown 31 at cycle 22067
 @pytest.mark.long
-@pytest.mark.xfail(strict=False, reason="link model starts a countdown only at WIDTH_SWITCH 31")
 def test_hunt_request_cluster_retry_first():
     run("hunt_request_cluster", seed=25, JJ_CYCLES=30000)

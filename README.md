@@ -117,7 +117,6 @@ The items below are open in this version. Each has its reason.
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (Juja-DLL Interface Specification, section 8.3). `width_grants_lost` covers this. |
 | Coverage | The coverage figures of section 3 come from `make test` alone at commit 22e3110, and the tables of the Juja-DLL Coverage from `make test` at an earlier commit. The merge with `make long` has not been run on this version. A run of `make test` and `make long` with coverage on commit ae62f66 was stopped after 24 of the 255 tests of `make test` had passed, before any unit test and before `make long`, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL, so it gives no figure (Juja-DLL Coverage, section 6). The three reasons that matched no uncovered item are removed. The training and health timers now saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached, and the DEPTH 128 arm of `own_depth` in the power manager is taken by the 8-128-64-3 build of `make test`. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
-| RETRY in place of countdown 31 | The countdown check of the link model starts a countdown only at a WIDTH_SWITCH header with countdown 31, whereas any one of the 31 headers may carry RETRY instead, the first one included (Juja-DLL Interface Specification, section 8.4). `test_hunt_request_cluster_long[16]` at seed 25 on the RTL of commit f7f6ec3 fails on this at cycle 22067. End a stamps a selective RETRY in wire flit 4030 and WIDTH_SWITCH 30 to 1 in the 30 wire flits after it, and the model reports that the countdown starts at 30. The run is kept as `test_hunt_request_cluster_retry_first`, marked as an expected failure until the model accepts that order. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
