@@ -81,7 +81,7 @@ The figures below were measured by the make target named in each row, each on th
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines (power and link manager) and 97.6% of branches (RX checker), whole design 99.9% and 99.1%, in a run of `.ci/run` at commit 22e3110 | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the same run | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 228 s on 4 jobs, in the same run | `make formal` |
-| Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, and 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4 | `make long` |
+| Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed | `make long` |
 | Mutants | every survivor killed by a test or proved equivalent, at most two waived | 118 live rows: 110 killed and 8 proved equivalent by SymbiYosys, none waived or surviving, each at its last run (Juja-DLL Test Plan, section 7.3) | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
