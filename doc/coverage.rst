@@ -126,161 +126,152 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` and recorded in commit 76cf4af, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (206 coverage files), and hold no run of ``make long``. The RTL has changed since in 33 files, among them the move of the training timers, the health timer and the CRC window out of the power manager into the training control and the single-return functions of section 4, so the figures and the line numbers of sections 3 and 4 are those of that earlier RTL. The later run of ``.ci/run`` at commit 22e3110 gave at least 99.6 % of lines and 97.6 % of branches in every unit in ``make coverage`` of ``make test``, and its tables are not kept in this document. In that run ``test_retrain_in_init`` failed before its lane drop, because of the timing of its trigger, which has been fixed since, so the retrain from INIT (``jj_power_mgr``, the branch listed in section 4 with no reason) is not in these figures.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean clone of commit f7f6ec3, whose RTL is that of this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (240 coverage files), and hold no run of ``make long``. The tables of this section and of sections 4 and 5 are those that ``scripts/coverage.py`` wrote for that run.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
 ======================  ============  ======  ============  ========
 TX slot packer          206 of 206    100.0   80 of 80      100.0
-Credit manager          70 of 70      100.0   8 of 8        100.0
+Credit manager          72 of 72      100.0   8 of 8        100.0
 Flit builder            34 of 34      100.0   16 of 16      100.0
 Message scheduler       74 of 74      100.0   22 of 22      100.0
-Replay and retry        29 of 32      90.6    36 of 36      100.0
+Replay and retry        34 of 34      100.0   36 of 36      100.0
 Lane transmit           61 of 61      100.0   44 of 44      100.0
 Lane receive            110 of 110    100.0   84 of 86      97.7
 FEC decoder             30 of 30      100.0   16 of 16      100.0
 RX checker              68 of 68      100.0   41 of 42      97.6
-Reorder buffer          125 of 125    100.0   86 of 86      100.0
-Power and link manager  219 of 222    98.6    189 of 196    96.4
+Reorder buffer          162 of 162    100.0   98 of 98      100.0
+Power and link manager  231 of 232    99.6    199 of 202    98.5
 Registers and counters  82 of 82      100.0   121 of 122    99.2
 Top level               18 of 18      100.0   4 of 4        100.0
-Common                  120 of 124    96.8    24 of 26      92.3
-Whole design            1246 of 1256  99.2    771 of 784    98.3
+Common                  127 of 127    100.0   24 of 24      100.0
+Whole design            1309 of 1310  99.9    793 of 800    99.1
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 23 uncovered items, 5 are unreachable by design and 18 are reachable. The figures count every item, waived or not. The lowest units, replay and retry at 90.6 % of lines and common at 92.3 % of branches, are held there by function arms that run without a recorded hit (section 4), and no test can raise them.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 8 uncovered items, 3 are unreachable by design and 5 are reachable. The figures count every item, waived or not. The lowest units are the power and link manager at 99.6 % of lines and the RX checker at 97.6 % of branches.
 
 4 Uncovered lines and branches
 ==============================
 
-Every line and branch that no run of section 3 hit is listed in the table below. The items and the reasons are those that ``scripts/coverage.py`` reported for that run, with a note where a test added since hits the item. The reasons file has changed since, as described below the table. Consecutive lines of one file with one reason share a row, and a branch is named by its arm.
+Every line and branch that no run of section 3 hit is listed in the table below, with the reason of ``scripts/coverage_reasons.tsv`` on that commit. Consecutive lines of one file with one reason share a row, and a branch is named by its arm. The run also reported three entries of the reasons file that matched no uncovered item (``jj_power_mgr.sv`` line 118 and ``jj_train_ctl.sv`` lines 144 and 201), which were removed after that commit, as described below.
 
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
-File                      Lines    Items             Reason
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
-rtl/common/jj_pkg.sv      183-185  branch if, line   Reachable, runs without a recorded hit: test_sw_width_out_of_range writes SW_WIDTH codes 0 and 7, and the link takes x2 and LANES, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
-rtl/common/jj_pkg.sv      381-382  line              Unreachable: gf_exp has no caller in the design
-rtl/common/jj_pkg.sv      391      branch if         Reachable, runs without a recorded hit: the package testbench passes zero operands to gf_mul, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
-rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
-rtl/ctrl/jj_power_mgr.sv  119-120  line              Reachable, runs without a recorded hit: the arm runs in every build at DEPTH 256, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
-rtl/ctrl/jj_power_mgr.sv  121      branch if         Reachable, not yet tested: needs a build with DEPTH 128 at the top level, which only make long has, and an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
-rtl/ctrl/jj_power_mgr.sv  375      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
-rtl/ctrl/jj_power_mgr.sv  589      branch cond_then  Reachable, not yet tested
-rtl/ctrl/jj_power_mgr.sv  592      line              Unreachable: the eight states fill the 3-bit state register
-rtl/ctrl/jj_power_mgr.sv  667      branch else       Reachable, not yet tested: the 20-bit training timer saturates only in a training of about a million cycles with TRAIN_TIMEOUT 0
-rtl/ctrl/jj_power_mgr.sv  716      branch else       Reachable, not yet tested: the 20-bit health timer saturates only after about a million cycles without a trusted header and HEALTH_TIMEOUT 0
-rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_width_ctl.sv  330      branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
-rtl/rx/jj_lane_deskew.sv  181      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
-rtl/rx/jj_lane_rx.sv      314      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
-rtl/rx/jj_rx_check.sv     235      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it
-rtl/tx/jj_retry_ctrl.sv   67-69    line              Reachable, runs without a recorded hit: the replay unit tests drive every far DEPTH code, so the arm runs in make test, but an arm that ends in a return statement records no hit in this Verilator version (Juja-DLL Coverage, section 4)
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
+File                      Lines  Items             Reason
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
+rtl/ctrl/jj_idle_ctl.sv   114    branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
+rtl/ctrl/jj_power_mgr.sv  392    branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  624    line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_regs.sv       266    branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
+rtl/ctrl/jj_width_ctl.sv  346    branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
+rtl/rx/jj_lane_deskew.sv  181    branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
+rtl/rx/jj_lane_rx.sv      315    branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
+rtl/rx/jj_rx_check.sv     238    branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
-An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, and their reasons are removed. The figures and the table of this section were measured before that change.
+An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, their reasons are removed, and the run of section 3 records every one of their arms.
 
-Five of the reachable items are not practical to close in simulation, because a 20-bit timer or a 32-bit counter must saturate. The training and health timers (rows at lines 667 and 716) are now in the training control, where each saturates inside the increment of its next-value assignment. Verilator records no point for that saturation, so it is neither counted nor reached, and its two reasons were removed from the reasons file. The DEPTH 128 arm of ``own_depth`` (row at line 121) is now written with a result variable, and the top-level build 8-128-64-3 of ``make test`` takes it (recorded on this version in ``test_hunt_edge_starved``), so its reason was removed as well.
+Three of the reachable items are not practical to close in simulation, because a 20-bit count or timer or a 32-bit counter must saturate. The training and health timers are in the training control, where each saturates inside the increment of its next-value assignment. Verilator records no point for that saturation, so it is neither counted nor reached, and their two reasons were removed from the reasons file. The DEPTH 128 arm of ``own_depth`` in the power manager is taken by the top-level build 8-128-64-3 of ``make test``, so its reason was removed as well.
 
 The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. The timer is loaded whenever nothing is missing, and when it reads 0 with a sequence missing it expires, which is a go-back trigger and loads it as well, or a fill in that cycle loads it. A timer at 0 is therefore loaded in every cycle in which it is not cleared, whatever GOBACK_TIMEOUT holds.
 
 5 Functional coverage results
 =============================
 
-The functional bins were counted over the 133 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over the 163 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
-====================================  ======
+====================================  =======
 Bin                                   Hits
-====================================  ======
-credit.class0_zero_while_other_flows  31
-credit.class1_zero_while_other_flows  35
-credit.class2_zero_while_other_flows  24
-credit.class3_zero_while_other_flows  22
-header.ack_wrap                       72
-header.credit_wrap.class0             93
-header.credit_wrap.class1             85
-header.credit_wrap.class2             59
-header.credit_wrap.class3             42
-header.received.CREDIT                956340
-header.received.IDLE_ACK              883
+====================================  =======
+credit.class0_zero_while_other_flows  38
+credit.class1_zero_while_other_flows  42
+credit.class2_zero_while_other_flows  31
+credit.class3_zero_while_other_flows  29
+header.ack_wrap                       117
+header.credit_wrap.class0             135
+header.credit_wrap.class1             135
+header.credit_wrap.class2             98
+header.credit_wrap.class3             83
+header.received.CREDIT                1260354
+header.received.IDLE_ACK              1235
 header.received.IDLE_NAK              37
-header.received.IDLE_REQ              131
-header.received.INIT_DONE             595
+header.received.IDLE_REQ              159
+header.received.INIT_DONE             730
 header.received.NOP                   24
-header.received.RETRAIN               49
-header.received.RETRY_GO_BACK         49
-header.received.RETRY_SELECTIVE       353
-header.received.WIDTH_GRANT           165
-header.received.WIDTH_REQ             214
-header.received.WIDTH_SWITCH          4951
-header.sent.CREDIT                    959597
-header.sent.IDLE_ACK                  890
+header.received.RETRAIN               142
+header.received.RETRY_GO_BACK         70
+header.received.RETRY_SELECTIVE       418
+header.received.WIDTH_GRANT           249
+header.received.WIDTH_REQ             304
+header.received.WIDTH_SWITCH          7543
+header.sent.CREDIT                    1267246
+header.sent.IDLE_ACK                  1243
 header.sent.IDLE_NAK                  37
-header.sent.IDLE_REQ                  135
-header.sent.INIT_DONE                 597
+header.sent.IDLE_REQ                  163
+header.sent.INIT_DONE                 733
 header.sent.NOP                       miss
-header.sent.RETRAIN                   51
-header.sent.RETRY_GO_BACK             49
-header.sent.RETRY_SELECTIVE           363
-header.sent.WIDTH_GRANT               199
-header.sent.WIDTH_REQ                 215
-header.sent.WIDTH_SWITCH              5024
+header.sent.RETRAIN                   144
+header.sent.RETRY_GO_BACK             70
+header.sent.RETRY_SELECTIVE           428
+header.sent.WIDTH_GRANT               283
+header.sent.WIDTH_REQ                 305
+header.sent.WIDTH_SWITCH              7618
 idle.crossing_retry                   2
 idle.crossing_width                   166
-idle.entry                            142
+idle.entry                            190
 idle.nak                              37
-idle.sleep                            132
-idle.wake.packer_busy                 35
-idle.wake.phy_wake_det                48
-idle.wake.retrain_req                 2
+idle.sleep                            157
+idle.wake.packer_busy                 44
+idle.wake.phy_wake_det                58
+idle.wake.retrain_req                 6
 idle.wake.return_pending              3
-idle.wake.tx_tvalid                   33
+idle.wake.tx_tvalid                   42
 idle.wake.tx_wake                     20
-packet.length_4KiB                    2722
-packet.length_64B                     10935
-packet.length_mix                     33715
-retrain.crc_hit                       10
+packet.length_4KiB                    3702
+packet.length_64B                     18426
+packet.length_mix                     56710
+retrain.crc_hit                       29
 retrain.health_hit                    4
-retrain.lane_lost                     22
-retrain.retrain_req                   17
-retrain.retrain_rx                    4
-retrain.ts_in_flits                   26
+retrain.lane_lost                     38
+retrain.retrain_req                   65
+retrain.retrain_rx                    15
+retrain.ts_in_flits                   98
 retry.go_back.beyond_window           2
 retry.go_back.rob_full                miss
-retry.go_back.second_loss             14
-retry.go_back.table_full              31
-retry.go_back.timer                   2
-retry.holes_tracked.1                 14752
-retry.holes_tracked.2                 3544
-retry.holes_tracked.3                 1860
-retry.holes_tracked.4                 1127
-retry.retransmission_lost.go_back     81
-retry.retransmission_lost.selective   32
-retry.selective_repeated              33
-seq.sent_1023                         65
-seq.wrap_to_0                         65
-width.countdown_header_lost           73
-width.fail                            4
-width.lanes16.x16_to_x2               6
-width.lanes16.x16_to_x4               20
-width.lanes16.x16_to_x8               30
-width.lanes16.x2_to_x16               11
-width.lanes16.x2_to_x4                3
+retry.go_back.second_loss             22
+retry.go_back.table_full              43
+retry.go_back.timer                   3
+retry.holes_tracked.1                 18146
+retry.holes_tracked.2                 4035
+retry.holes_tracked.3                 4891
+retry.holes_tracked.4                 2143
+retry.retransmission_lost.go_back     84
+retry.retransmission_lost.selective   33
+retry.selective_repeated              61
+seq.sent_1023                         110
+seq.wrap_to_0                         110
+width.countdown_header_lost           75
+width.fail                            6
+width.lanes16.x16_to_x2               9
+width.lanes16.x16_to_x4               25
+width.lanes16.x16_to_x8               38
+width.lanes16.x2_to_x16               13
+width.lanes16.x2_to_x4                4
 width.lanes16.x2_to_x8                4
-width.lanes16.x4_to_x16               15
+width.lanes16.x4_to_x16               18
 width.lanes16.x4_to_x2                13
 width.lanes16.x4_to_x8                6
-width.lanes16.x8_to_x16               14
+width.lanes16.x8_to_x16               22
 width.lanes16.x8_to_x2                3
 width.lanes16.x8_to_x4                15
-width.lanes4.x2_to_x4                 6
-width.lanes4.x4_to_x2                 7
-width.lanes8.x2_to_x4                 1
-width.lanes8.x2_to_x8                 1
-width.lanes8.x4_to_x2                 1
-width.lanes8.x4_to_x8                 1
-width.lanes8.x8_to_x2                 2
-width.lanes8.x8_to_x4                 3
-====================================  ======
+width.lanes4.x2_to_x4                 21
+width.lanes4.x4_to_x2                 24
+width.lanes8.x2_to_x4                 3
+width.lanes8.x2_to_x8                 5
+width.lanes8.x4_to_x2                 2
+width.lanes8.x4_to_x8                 6
+width.lanes8.x8_to_x2                 8
+width.lanes8.x8_to_x4                 7
+====================================  =======
 
 The bins that the previous version missed are listed in the table below with their reasons and the tests that hit them since.
 
@@ -311,11 +302,11 @@ The argument is also checked in simulation. The link testbench binds the checker
 6 What was not run
 ==================
 
-The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the top-level build with DEPTH 128 are not counted. An earlier run with coverage, on an earlier commit of this version, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches. Neither ``make test`` nor ``make long`` was run in full after the tests below were added, so no merged figure of this version includes them.
+The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the long top-level builds are not counted, and no figure of ``make test`` and ``make long`` merged is given. An earlier run with coverage, on an earlier commit, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches.
 
 ``JJ_COVERAGE=1 make test`` was then started on commit ae62f66 with 3 workers into a build folder of its own, to be followed by ``make long`` and by ``make coverage`` of each kind of run. The machine was shared with a layout run and other simulations. The run was stopped after 75 minutes, with 24 of the 255 tests of ``make test`` passed, none failed and no unit test started, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL. ``make long`` was never started. The 24 coverage files are too few to stand for ``make test``, so no figure of that run is given, and sections 3 to 5 keep the figures of commit 76cf4af.
 
-The tests added since the run of section 3 were run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, and all of them passed. They are listed in the table below, with the real time of the simulation at seed 1 on the shared machine and the items that they hit.
+The tests below were added for coverage items of an earlier run, and each was then run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, with the real time of the simulation at seed 1 on the shared machine given. Each is part of ``make test`` and of the run of section 3, where it passed, and the line numbers are those of the RTL of its time.
 
 ============================  ======  ======  ================================================================
 Test                          LANES   Time    Hits
