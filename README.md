@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from a run of `.ci/run` on a clean clone at commit 22e3110. Later commits change the replay bank address of the retry controller (commit ae62f66) and the RX checker for design review rows W1 to W4, and these rows do not include those changes. The `make measure` rows were measured on commit f7f6ec3, whose RTL is that of this version, and every figure equals that of the earlier run on commit 0a98864. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from a run of `.ci/run` on a clean clone of commit f7f6ec3, whose RTL is that of this version. The `make measure` rows were measured on commit f7f6ec3, whose RTL is that of this version, and every figure equals that of the earlier run on commit 0a98864. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -78,9 +78,9 @@ The figures below were measured by the make target named in each row, each on th
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | setup 24.4 ps and hold 13.0 ps (SS), setup 706.2 ps and hold 27.3 ps (FF), 443,702 cells with 24 macros, at commit 9e4fd29, with hold at the replay macro pins (-1.6 ps at FF) left to layout | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9e4fd29: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 1,830 s | `make gls-top` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, and the part jj_rs_enc passes at commit 9e4fd29 (WC setup 585.8 ps and hold 18.2 ps, BC setup 683.9 ps and hold 19.6 ps, no DRC violation). jj_replay_buf misses after three attempts (global routing congestion at a4b1f78), jj_rx_unpack was stopped in detailed routing at a4b1f78 and 9e4fd29, for memory, jj_fec_dec failed at an earlier commit, and 2 units and 8 parts are not laid out (`syn/README.rst`, section 9) | `make pnr` |
-| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines (power and link manager) and 97.6% of branches (RX checker), whole design 99.9% and 99.1%, in a run of `.ci/run` at commit 22e3110 | `make coverage` |
+| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines (power and link manager) and 97.6% of branches (RX checker), whole design 99.9% and 99.1%, in a run of `.ci/run` at commit f7f6ec3 | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the same run | `make coverage` |
-| Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 228 s on 4 jobs, in the same run | `make formal` |
+| Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 250 s on 4 jobs, in the same run | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed | `make long` |
 | Mutants | every survivor killed by a test or proved equivalent, at most two waived | 118 live rows: 110 killed and 8 proved equivalent by SymbiYosys, none waived or surviving, each at its last run (Juja-DLL Test Plan, section 7.3) | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
@@ -115,7 +115,7 @@ The items below are open in this version. Each has its reason.
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. Its health timer runs from its entry to ACTIVE, so a HEALTH_TIMEOUT below that time retrains it again. The specification does not require HEALTH_TIMEOUT to exceed a 64-sequence training. The reset value of 4,096 cycles is safe, and no test uses a smaller one. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (Juja-DLL Interface Specification, section 8.3). `width_grants_lost` covers this. |
-| Coverage | The coverage figures of section 3 come from `make test` alone at commit 22e3110, and the tables of the Juja-DLL Coverage from `make test` at an earlier commit. The merge with `make long` has not been run on this version. A run of `make test` and `make long` with coverage on commit ae62f66 was stopped after 24 of the 255 tests of `make test` had passed, before any unit test and before `make long`, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL, so it gives no figure (Juja-DLL Coverage, section 6). The three reasons that matched no uncovered item are removed. The training and health timers now saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached, and the DEPTH 128 arm of `own_depth` in the power manager is taken by the 8-128-64-3 build of `make test`. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
+| Coverage | The coverage figures of section 3 and the tables of the Juja-DLL Coverage come from `make test` alone, in the CI run of commit f7f6ec3. The merge with `make long` has not been run on this version. A run of `make test` and `make long` with coverage on commit ae62f66 was stopped after 24 of the 255 tests of `make test` had passed, before any unit test and before `make long`, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL, so it gives no figure (Juja-DLL Coverage, section 6). The three reasons that matched no uncovered item are removed. The training and health timers now saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached, and the DEPTH 128 arm of `own_depth` in the power manager is taken by the 8-128-64-3 build of `make test`. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
