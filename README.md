@@ -58,6 +58,8 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
+This version is the release of the RTL at commit f7f6ec3, whose later commits change the testbench and the documents only. Every feature of section 1 is in the RTL and tested at the top level. On that RTL, `make test` passes (257 tests in the CI run), `make formal` decides every proof, `make mutants` kills or proves every live row, `make coverage` meets its target in every unit, `make measure` meets every target, and `make synth` meets setup and hold at 16-256-4 with its RAM macros at both corners. The synthesis at 4-64-4 and the whole-block netlist run were made on commit 9e4fd29, before the last control, replay and RX checker changes, and the layout of the 4-64-4 build is not complete (section 4). Coverage of `make test` merged with `make long` has not been run on this version. The known issues of section 4 hold no case that loses, repeats or corrupts a flit or hangs the link.
+
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from a run of `.ci/run` on a clean clone of commit f7f6ec3, whose RTL is that of this version. The `make measure` rows were measured on commit f7f6ec3, whose RTL is that of this version, and every figure equals that of the earlier run on commit 0a98864. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
