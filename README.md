@@ -79,7 +79,7 @@ The figures below were measured by the make target named in each row, each on th
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 22.9 ps and hold 13.0 ps (SS), setup 695.3 ps and hold 27.3 ps (FF), 595,078 cells with 64 macros, with no macro pin missing hold (worst 7.7 ps at FF) and the clock gating hold in the rule. Every unit of commit ae62f66, and the RX checker and the whole block again on commit f7f6ec3, which changes only the RX checker among the synthesized RTL (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | setup 24.4 ps and hold 13.0 ps (SS), setup 706.2 ps and hold 27.3 ps (FF), 443,702 cells with 24 macros, at commit 9e4fd29, with hold at the replay macro pins (-1.6 ps at FF) left to layout | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9e4fd29: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 1,830 s | `make gls-top` |
-| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, and the part jj_rs_enc passes at commit 9e4fd29 (WC setup 585.8 ps and hold 18.2 ps, BC setup 683.9 ps and hold 19.6 ps, no DRC violation). jj_replay_buf misses after three attempts (global routing congestion at a4b1f78), jj_rx_unpack was stopped in detailed routing at a4b1f78 and 9e4fd29, for memory, jj_fec_dec failed at an earlier commit, and 2 units and 8 parts are not laid out (`syn/README.rst`, section 9) | `make pnr` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 7 units pass at earlier commits, the part jj_rs_enc passes at commit 9e4fd29 (WC setup 585.8 ps and hold 18.2 ps, BC setup 683.9 ps and hold 19.6 ps, no DRC violation), and the part jj_lane_tx_stripe passes at commit 005bf0e (WC setup 169.8 ps and hold 58.2 ps, BC setup 513.7 ps and hold 37.5 ps, no DRC violation, 21,899 cells). jj_replay_buf misses after three attempts (global routing congestion at a4b1f78), jj_rx_unpack was stopped in detailed routing at a4b1f78 and 9e4fd29, for memory, jj_fec_dec failed at an earlier commit and was stopped at 005bf0e before detailed routing, and 2 units and 7 parts are not laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 99.6% of lines (power and link manager) and 97.6% of branches (RX checker), whole design 99.9% and 99.1%, in a run of `.ci/run` at commit f7f6ec3 | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the same run | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 250 s on 4 jobs, in the same run | `make formal` |
@@ -104,7 +104,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Run in part (Juja-DLL Synthesis and Timing, section 9). Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The part jj_rs_enc passes at commit 9e4fd29, and its RTL has not changed since. The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (Juja-DLL Synthesis and Timing, section 10). |
+| Layout (`make pnr`) | Run in part (Juja-DLL Synthesis and Timing, section 9). Seven units passed at earlier commits and keep their rows. `jj_replay_buf` fails after three attempts: at commit a4b1f78 it passed clock tree synthesis with its hold repaired, and global routing then stopped with congestion (23,911 overflowed resources, most of them on M6, around the data pins of its eight macros). This is listed as a miss with that figure. The parts jj_rs_enc (commit 9e4fd29) and jj_lane_tx_stripe (commit 005bf0e) pass, and their RTL has not changed since. A run of jj_fec_dec at commit 005bf0e passed global routing with an estimated worst setup slack of -10.3 ps at WC and was stopped before detailed routing to free the machine for CI, so it is not counted as an attempt. The units and parts whose runs had not ended when this version was cut are listed as not laid out. jj_tx_packer, jj_flit_builder, jj_lane_tx and jj_reorder_buf are laid out in nine parts cut from the elaborated block. `make gls` runs a part of one submodule on its unit's testbench with the rest of the unit as RTL, and the routed jj_rs_enc of commit 9e4fd29 passed `test_jj_flit_builder` in this way. The five parts of several instances or with the unit's own logic have no such run, so `make gls-<part>` stops with a message for each of them, and `make gls` fails once one of them is laid out (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9e4fd29 jj_replay_buf missed it by 5.3 ps on 1,920 pins. In the full run at 16-256-4 on commit ae62f66 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. The unit rows of the full run at 16-256-4 were measured before this rule, and only its whole-block step was repeated with it. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. No layout run has been repeated with these constraints. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 on commit ae62f66 passed in one run, with every unit and the whole block meeting setup and hold at both corners, and the RX checker and the whole block, run again on commit f7f6ec3 with the fixes of design review rows W1 to W4, pass with the same whole-block figures (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 22.9 ps, on a path from a flop of the retry controller (named after its selective queue) through `replay.new_ok` and `replay.new_take` in the flit builder to the sleep register of a replay bank. The previous run, on commit d2c02dc, missed setup by 119.4 ps on a path through the same two signals, which ended at the replay macro address. Commit ae62f66 takes the bank address from the row of a read or else the write slot, so the address no longer waits for the take. The change of commit ae62f66 is the first fix tried on the path, and this run is its only check at 16-256-4. In `make synth SYNTH_BUILD=4-64-4` on commit a7fa012, `u_power_mgr` timed alone missed setup at the slow corner by 2.4 ps on the port-to-port path from `health_timeout` to `lane.rx_switch_arm`. On this version the limit compares are registered, and `make synth-u_power_mgr.4-64-4` and `make synth-u_power_mgr.16-256-4` meet setup and hold at both corners (Juja-DLL Synthesis and Timing, section 5.4). |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
