@@ -122,4 +122,4 @@ The items below are open in this version. Each has its reason.
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
-| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. This version adds top-level tests, and `make mutants` now runs the whole table of 118 live rows, 17 of them with top-level tests, and the eight proofs. The CI of the previous landing passed in 78 minutes. `.ci/run` on a clean clone of commit f7f6ec3, the RTL of this version, with CI=true and an empty HOME, on a machine shared with two layout runs and storm runs, passed lint, elab, test (257 passed, 78 minutes in pytest), coverage and formal in about 87 minutes, and its mutants stage had ended 113 of the 118 live rows and seven of the eight proofs, each as its status expects, 45 minutes later, when this version was cut. Its whole time is therefore not known, and it exceeds 45 minutes on a shared machine. |
+| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. This version adds top-level tests, and `make mutants` now runs the whole table of 118 live rows, 17 of them with top-level tests, and the eight proofs. The CI of the previous landing passed in 78 minutes. `.ci/run` on a clean clone of commit f7f6ec3, the RTL of this version, with CI=true and an empty HOME, on a machine shared with two layout runs and storm runs, passed every stage in 134 minutes: lint, elab, test (257 passed, 78 minutes in pytest), coverage and formal in about 87 minutes, and mutants (118 live rows, 110 killed and 8 proved, none failed) in 48 minutes. On a shared machine the run is therefore well above the 45 minutes aimed at. |
