@@ -916,11 +916,10 @@ class WidthMonitor:
     The sender's WIDTH_REQ names the width, the far end's WIDTH_GRANT must
     answer it, the countdown runs 31 down to 1 over consecutive wire flits
     with at most one RETRY in place of a count, the first one included, and
-    the switch flit starts at
-    a wire-word count that is a multiple of 8. The first WIDTH_REQ of a
-    widening starts on the wire only after every returning lane has sent a
-    complete training sequence. The sender records the SEQ of the switch
-    flit. A receiver that trusted a countdown header records that of the
+    the switch flit starts at a wire-word count that is a multiple of 8. The
+    first WIDTH_REQ of a widening starts on the wire only after every
+    returning lane has sent a complete training sequence. The sender records
+    the SEQ of the switch flit. A receiver that trusted a countdown header records that of the
     first trusted flit from the switch flit on, and one that trusted none
     keeps the old width and its old RX_SWITCH. Once countdown 31 is on the
     wire only a link-down stops the countdown, and a retrain trains after
