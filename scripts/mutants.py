@@ -474,10 +474,16 @@ def run(args):
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 
 
+def sby_section(text, name):
+    """Non-blank lines of one section of a .sby file, or None without it."""
+    match = re.search(rf"^\[{name}\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    return [line.strip() for line in match.group(1).splitlines() if line.strip()] if match else None
+
+
 def sby_tasks(text):
     """Task names of a .sby file, or one unnamed task."""
-    match = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
-    return [line.split()[0] for line in match.group(1).splitlines() if line.strip()] if match else [None]
+    lines = sby_section(text, "tasks")
+    return [line.split()[0] for line in lines] if lines is not None else [None]
 
 
 def prove_row(row, timeout):
@@ -485,8 +491,9 @@ def prove_row(row, timeout):
     template = PROOFS / f"{row['id'].lower()}.sby"
     if not template.exists():
         return False, [f"{row['id']}: no proof file {template.relative_to(ROOT)}"]
+    template_text = template.read_text()
     # A bounded check is not a proof
-    if not re.search(r"^mode\s+prove\s*$", template.read_text(), re.M):
+    if not re.search(r"^mode\s+prove\s*$", template_text, re.M):
         return False, [f"{row['id']}: {template.name} is not in mode prove"]
     work = WORK / f"{row['id']}-proof"
     shutil.rmtree(work, ignore_errors=True)
@@ -500,22 +507,22 @@ def prove_row(row, timeout):
     text = (copy / row["file"]).read_text()
     mutant = work / "mutant.sv"
     mutant.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_mutant", text, flags=re.M))
-    if "{pairs}" not in template.read_text():
+    if "{pairs}" not in template_text:
         return False, [f"{row['id']}: {template.name} names no {{pairs}} file"]
-    tasks = sby_tasks(template.read_text())
-    pairs = work / "pairs"
-    pairs.mkdir()
+    tasks = sby_tasks(template_text)
+    (work / "pairs").mkdir()
+    pair_files = {task: work / "pairs" / f"{task or 'proof'}.svh" for task in tasks}
     entries = []
-    for task in tasks:
-        (pairs / f"{task or 'proof'}.svh").write_text("// Written for each task before the proof\n")
-        entries.append(f"{task + ': ' if task else ''}pairs.svh {pairs / (task or 'proof')}.svh")
+    for task, path in pair_files.items():
+        path.write_text("// Written for each task before the proof\n")
+        entries.append(f"{task + ': ' if task else ''}pairs.svh {path}")
     sby = work / template.name
-    sby.write_text(template.read_text().replace("{root}", str(ROOT)).replace("{proof}", str(PROOFS))
+    sby.write_text(template_text.replace("{root}", str(ROOT)).replace("{proof}", str(PROOFS))
                    .replace("{mutant}", str(mutant)).replace("{pairs}", "\n".join(entries)))
     counts = {}
     for task in tasks:
         try:
-            problem, counts[task] = write_pairs(sby, task, work, pairs / f"{task or 'proof'}.svh")
+            problem, counts[task] = write_pairs(sby, task, work, pair_files[task])
         except (KeyError, TypeError, ValueError, AttributeError) as error:
             problem = f"pairs.svh not written, {type(error).__name__}: {error}"
         if problem:
@@ -536,7 +543,7 @@ def prove_row(row, timeout):
     # Every task must end in PASS, and a missing or other status fails
     lines = []
     proved = process.returncode == 0
-    for task in sby_tasks(template.read_text()):
+    for task in tasks:
         folder = work / (f"sby_{task}" if task else "sby")
         status = (folder / "status").read_text().split()[0] if (folder / "status").exists() else "no status"
         paired = f", {counts[task]} pairs" if counts[task] else ""
@@ -609,9 +616,7 @@ def write_pairs(sby, task, work, target):
     setup = subprocess.run(command, cwd=work, capture_output=True, text=True)
     if setup.returncode != 0:
         return f"sby --setup failed: {setup.stdout[-400:]}", 0
-    config = (folder / "config.sby").read_text()
-    section = re.search(r"^\[script\]\n(.*?)(?:^\[|\Z)", config, re.M | re.S)
-    script = [line.strip() for line in section.group(1).split("\n") if line.strip()] if section else []
+    script = sby_section((folder / "config.sby").read_text(), "script") or []
     readers = [line for line in script if line.startswith("read_slang")]
     tops = [line.split()[-1] for line in script if line.startswith("prep")]
     if len(readers) != 1 or len(tops) != 1:
