@@ -143,6 +143,7 @@ module jj_power_mgr
   logic                    idle_tx_quiet;
   logic                    idle_rx_quiet;
   logic                    idle_agree;
+  logic                    fresh_timeout;
   logic                    idle_sleep;
   logic                    idle_wake;
   logic                    wake_own;
@@ -422,7 +423,12 @@ module jj_power_mgr
   logic width_req_stamped;
 
   assign width_start_ok = state == STATE_ACTIVE && !training && !hold_new;
-  assign width_tx_keep = state == STATE_ACTIVE && state_next == STATE_ACTIVE;
+  // ACTIVE stays ACTIVE exactly when no exit of the state machine fires.
+  // The terms are those of its ACTIVE branch, so the transmit arm does not
+  // see the end of training, which follows the PHY word strobe in the same
+  // cycle and would otherwise reach the lane output through the next state.
+  assign width_tx_keep = state == STATE_ACTIVE && link_en && !rx_framing && !train.peer_fresh &&
+      !fresh_timeout && !own_retrain && !peer_retrain && !idle_agree;
   assign width_rx_keep = (running && (state_next == STATE_INIT || state_next == STATE_ACTIVE)) ||
       rx_follows;
   assign train_fresh = state_next == STATE_TRAIN && start_training;
@@ -561,7 +567,6 @@ module jj_power_mgr
   // ==========================================================================
 
   logic go_down;
-  logic fresh_timeout;
   logic quiet_retrain;
 
   // Training timeouts that restart TRAIN without a link-down

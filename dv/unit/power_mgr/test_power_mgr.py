@@ -2,6 +2,7 @@
 # test_power_mgr.py : Link states, width changes and idle of the power manager
 # ============================================================================
 
+import os
 import random
 
 import cocotb
@@ -1515,7 +1516,9 @@ async def drop_behind_stamp(bench, source, kind, **trigger):
     first in which the arbiter could load the want held behind it. Return
     the number of stamps before the trigger."""
     dut = bench.dut
-    assert int(dut.u_power_mgr.want.value) >> source & 1, "no want behind the waiting answer"
+    # The want register is internal, and a netlist (JJ_GATE) has no such name
+    if not os.environ.get("JJ_GATE"):
+        assert int(dut.u_power_mgr.want.value) >> source & 1, "no want behind the waiting answer"
     assert int(dut.req_type.value) == CTL_INIT_DONE
     bench.stall = False
     bench.ready_delay = 1
