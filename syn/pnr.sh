@@ -64,6 +64,45 @@ part_netlist() {
 # Flow run
 # ============================================================================
 
+# A twin part is cut as any part and compared with the cut of its first
+# part, which must be laid out already. The two netlists are equal when
+# their statements are the same once the names of the parts and of their
+# instances are left out, and the twin then takes the row of the first part.
+first=$(awk -v unit="$unit" '!/^#/ && $1 == unit { print $2 }' syn/pnr/twins)
+if [[ $mode == run && -n $first ]]; then
+  out=$dir/$unit
+  rm -rf "$out"
+  mkdir -p "$out"
+  part_netlist "$out" >/dev/null
+  python3 - "$unit" "$first" "$out" "$dir/$first" <<'PYTHON'
+import re, sys
+from pathlib import Path
+unit, first, out, first_out = sys.argv[1], sys.argv[2], Path(sys.argv[3]), Path(sys.argv[4])
+parts = {}
+for line in Path("syn/pnr/parts").read_text().splitlines():
+    words = line.split()
+    if words and not words[0].startswith("#"):
+        parts[words[0]] = [name.replace("/", ".") for name in words[2:]]
+def statements(part, folder):
+    text = (folder / "part" / "part.v").read_text()
+    text = re.sub(r"^/\*.*?\*/\n", "", text, flags=re.S | re.M)
+    for name in [part] + parts[part]:
+        text = text.replace(name, "PART")
+    return sorted(text.splitlines())
+row = first_out / "row"
+if not row.is_file():
+    sys.exit(f"pnr: {unit}: its first part {first} is not laid out")
+if statements(unit, out) != statements(first, first_out):
+    sys.exit(f"pnr: {unit}: its cut differs from that of {first}")
+fields = row.read_text().split()
+(out / "row").write_text(" ".join([unit] + fields[1:]) + "\n")
+print(f"pnr: {unit}: cut equal to that of {first}, row taken from its layout", file=sys.stderr)
+PYTHON
+  cat "$out/row"
+  [[ $(awk '{ print $2 }' "$out/row") == pass ]]
+  exit
+fi
+
 if [[ $mode == run ]]; then
   out=$dir/$unit
   rm -rf "$out"
