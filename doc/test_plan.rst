@@ -732,6 +732,7 @@ No row's old or new text has been rewritten. The changes made to rows after thei
 
 - Added by hand: M137 and M138 were written on the bank address lines of the retry controller changed in this version, beside M136 from ``scripts/mutants.py draw --since``. The draw takes one row per line and finds no operator on the bank_addr line, whose arms hold part selects, so M137 swaps those arms and M138 reads read_issue for read_want on the line of M136.
 - Drawn on changed lines: M146 to M151 were drawn with ``scripts/mutants.py draw --since`` on the lines of the training control changed for design review row X1, after M144 and M145 were written on the lines that took the jobs of M101 and M131.
+- Drawn on changed lines: M155 to M166 were drawn with ``scripts/mutants.py draw --since 7ff3b0e``, one draw for each group of files named with ``--files``. They fall on the power manager (among them the line that computes width_tx_keep), the width control, lane receive and alignment, the span select, the reorder buffer and slice, the TX slot banks and the lane FIFO depth of the package. The draw finds no operator on the changed lines of the FEC decoder and the CRC pipe, and the one line of the CRC slice that it can mutate already carries M03.
 - Numbered: M140 to M143 were drawn as the next four rows and numbered from M140, clear of rows drawn on another branch at the same time. M139 was never used.
 - Status rewritten: M18 was waived without a proof and M61 survived. Both were then proved and counted as the two waivers, and are now proved rows. M36 and M48, waived without a proof, and the survivor M75 were dropped while their lines stood in the RTL.
 
@@ -770,19 +771,36 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. The rows drawn or brought back in this version were run with ``scripts/mutants.py run`` on the lines of this version, and the proved rows with ``scripts/mutants.py prove``. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below. The rows drawn or brought back in this version were run with ``scripts/mutants.py run`` on the lines of this version, M155 to M166 on commit 4471c80, and the proved rows with ``scripts/mutants.py prove``. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      115   Each by a test named in its row
+Killed      124   Each by a test named in its row
 Proved      9     M18, M61, M105, M110, M111, M112, M129, M138 and M146
 Waived      0
-Survived    0
+Survived    3     M157, M160 and M165, known issues
 Dropped     29    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
-Total       153
+Total       165
 ==========  ====  ================================================================
+
+The three survivors are listed in the table below.
+
+=====  ===========================================  ==========================================================
+Row    Fault                                        Why no test fails
+=====  ===========================================  ==========================================================
+M157   Power manager, quiet_retrain true in the     No test retrains its own end in IDLE_ENTRY before the
+       whole of IDLE_ENTRY                          closing flits stop. The mutant then trains at once and
+                                                    sends no RETRAIN.
+M160   Lane receive, live_older kept in reset       Equivalent from reset by reading, not proved. live_older
+                                                    is read only ANDed with live_window, which is reset and
+                                                    loads it with zero at the first valid word.
+M165   Package, lane FIFO depth 7 at x16 and 4 at   The package test of the row never calls lane_fifo_depth.
+       x8                                           The flit builder unit test fails on the same mutant.
+=====  ===========================================  ==========================================================
+
+A proof of M160 needs a miter that tracks the rotation, deskew and flit registers of lane receive, which have no reset, as the M111 miter does for the lane FIFO, and none has been written. A miter of M157 with the power manager pair failed its induction within seconds, on a reachable own retrain in IDLE_ENTRY, so the fault is not equivalent.
 
 The fault of the dropped M36 came back as M111 on the same line, survived its test and is proved equivalent by ``scripts/mutants.py prove M111`` at LANES 4, 8 and 16 at every output that the Juja-DLL Interface Specification, section 5.5, defines, with the word of a lane compared only from its first RESEED word after an enable, because the specification leaves the scrambler state undefined until then and the mutant differs only there.
 
