@@ -91,9 +91,12 @@ coverage:
 	python3 scripts/coverage.py --build $(BUILD_DIR)/sim --out $(BUILD_DIR)/coverage \
 	  --runs $(COVERAGE_RUNS) $(if $(filter 0,$(COVERAGE_ENFORCE)),--report-only)
 
-# Latency, goodput, width-change, power and idle figures
+# Latency, goodput, width-change, power and idle figures. At MEASURE_LANES
+# 8 or 4 only the latency and width-change runs are made.
+MEASURE_LANES ?= 16
+
 measure:
-	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 dv/top/measure_link.py
+	JJ_BUILD_DIR=$(BUILD_DIR)/sim python3 dv/top/measure_link.py --lanes $(MEASURE_LANES)
 
 # ASAP7 synthesis of each unit of jj_dll, then timing of the whole block
 SYNTH_BUILD ?= 16-256-4

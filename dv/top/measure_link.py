@@ -3,6 +3,7 @@
 # measure_link.py : Latency, goodput, error, width and power targets
 # ============================================================================
 
+import argparse
 import json
 import os
 import sys
@@ -24,7 +25,10 @@ JOBS = int(os.environ.get("JJ_MEASURE_JOBS", "3"))
 
 
 def main():
-    results = HERE.parents[1] / "build" / "verif" / "measure"
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lanes", type=int, choices=(4, 8, 16), default=16)
+    lanes = parser.parse_args().lanes
+    results = HERE.parents[1] / "build" / "verif" / ("measure" if lanes == 16 else f"measure-{lanes}")
     results.mkdir(parents=True, exist_ok=True)
     for stale in results.glob("*.json"):
         stale.unlink()
@@ -36,17 +40,25 @@ def main():
             ("measure_width_stall", "measure_tests", base), ("measure_width_latency", "measure_tests", base),
             ("measure_power", "measure_tests", base), ("measure_idle", "measure_tests", base)]
 
+    # A narrower build gets only the latency and width-change runs
+    if lanes != 16:
+        runs = [run for run in runs if run[0] in NARROW_RUNS]
+
     def one(run):
         testcase, module, env = run
         try:
-            link_build.run(testcase, extra_env={key: str(value) for key, value in env.items()}, module=module)
+            link_build.run(testcase, lanes=lanes, extra_env={key: str(value) for key, value in env.items()},
+                           module=module)
         except link_build.SimulationFailed as error:
             return f"{testcase} {env.get('JJ_DELAY', '')}: {str(error).splitlines()[0]}"
         return None
 
-    link_build.build()
+    link_build.build(lanes)
     with ThreadPoolExecutor(max_workers=JOBS) as pool:
         failed = [line for line in pool.map(one, runs) if line]
+
+    if lanes != 16:
+        return narrow_report(lanes, results, failed)
 
     rows = []
     latency = results / "latency.json"
@@ -98,6 +110,7 @@ def main():
 # ============================================================================
 
 ROW_COUNT = 3 + 3 + 1 + 4 + 2
+NARROW_RUNS = ("measure_latency", "measure_width_stall", "measure_width_latency")
 
 
 def width_rows(results):
@@ -150,6 +163,51 @@ def idle_rows(results):
                      f"{value[f'wake_{part}_mean']} mean, {value[f'wake_{part}_max']} max cycles"))
     rows.append(("Wake, last training words of the two ends apart", f"{value['ends_apart_max']} max cycles"))
     return rows
+
+
+# ============================================================================
+# Narrower builds
+# ============================================================================
+
+
+def narrow_report(lanes, results, failed):
+    """Stall against its limit, latency as figures.
+
+    The latency limits are specified at x16 only, so a build that cannot
+    reach x16 reports its latency without one. The tests still assert the
+    x16 limits and fail when a figure is above them.
+    """
+    rows, figures = [], []
+    stall = results / "width_stall.json"
+    if stall.exists():
+        value = json.loads(stall.read_text())
+        steps = [step for step in value["steps"] if step["from"] != step["to"]]
+        worst = max(steps, key=lambda step: step["stall"])
+        rows.append((f"TX stream stall in a width change, full load, LANES {lanes}",
+                     f"{worst['stall']} cycles (x{worst['from']} to x{worst['to']})", f"at most {value['limit']}",
+                     worst["stall"] <= value["limit"]))
+        for step in steps:
+            print(f"width change x{step['from']} to x{step['to']}: longest stall {step['stall']} cycles, "
+                  f"steady {step['baseline']}")
+    latency = results / "latency.json"
+    if latency.exists():
+        value = json.loads(latency.read_text())
+        figures.append((f"TX latency, x{lanes}, no gap pending", f"{value['tx_latency_max']} cycles"))
+        figures.append((f"RX latency, x{lanes}, no gap pending", f"{value['rx_latency_max']} cycles"))
+    after = results / "width_latency.json"
+    if after.exists():
+        for row in json.loads(after.read_text())["rows"]:
+            figures.append((f"TX latency, x{row['width']} after {row['change']}", f"{row['tx_latency_max']} cycles"))
+            figures.append((f"RX latency, x{row['width']} after {row['change']}", f"{row['rx_latency_max']} cycles"))
+
+    print(f"{'Target':<58}{'Measured':<30}{'Limit':<16}Result")
+    for name, measured, limit, met in rows:
+        print(f"{name:<58}{measured:<30}{limit:<16}{'met' if met else 'MISSED'}")
+    for name, measured in figures:
+        print(f"{name:<58}{measured:<30}{'none':<16}figure")
+    for line in failed:
+        print(f"run failed: {line}")
+    return 0 if len(rows) == 1 and len(figures) == 6 and all(row[3] for row in rows) and not failed else 1
 
 
 if __name__ == "__main__":
