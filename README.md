@@ -60,7 +60,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 9d396c1, whose later commits change the testbench, the layout and gate-level scripts and the documents only. Every feature of section 1 is in the RTL and tested at the top level. On that RTL, `make synth` meets setup and hold at 16-256-4 with its RAM macros at both corners, and `make test` (264 tests), `make coverage` and `make formal` pass in the CI run named in section 4, whose `make mutants` stage had not ended when this version was cut. `make synth SYNTH_BUILD=4-64-4` misses setup by 11.8 ps at the slow corner on one input path of the whole block (section 4). `make measure` was run on commit 4471c80, whose RTL differs from that of commit 9d396c1 in one change of the power manager, and meets every target at 16-256-4. Coverage of `make test` merged with `make long` has not been run on this version. The known issues of section 4 hold no case that loses, repeats or corrupts a flit or hangs the link.
 
-The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the run of `.ci/run` named in the CI time row of section 4. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The latency limits are specified at x16 (Juja-DLL Interface Specification, section 2.8), so the latency of a narrower build is given without a limit. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the run of `.ci/run` named in the CI time row of section 4. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -77,7 +77,7 @@ The figures below were measured by the make target named in each row, each on th
 | Cycles in SLEEP at light load, IDLE_EN set, one 128-byte packet every 1,000 to 8,000 cycles | no target | 52.5% | `make measure` |
 | Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 202.6 cycles mean, 254 cycles max over 7 wakes (means of own lanes enabled 12.3, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 167, last training word to the flit 5.3) | `make measure` |
 | TX stream stall in a width change, full load, every single step and direct jump of the build, LANES 8 and LANES 4 | at most 48 cycles | 17 cycles at LANES 8 and at LANES 4 (x2 to x4 in both), against 16 cycles at steady x2 | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
-| TX latency at LANES 8 and LANES 4, no gap pending, at the widest width, at the width below after a narrowing and back after a widening | no limit below x16 | 12 cycles at x8, 14 cycles at x4 after a narrowing and 12 cycles at x8 after a widening (LANES 8), 14 cycles at x4, 18 cycles at x2 after a narrowing and 14 cycles at x4 after a widening (LANES 4) | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
+| TX latency at LANES 8 and LANES 4, no gap pending, at the widest width, at the width below after a narrowing and back after a widening | at most 12 cycles, as at x16 | missed below x8: 12 cycles at x8, 14 cycles at x4 after a narrowing and 12 cycles at x8 after a widening (LANES 8), 14 cycles at x4, 18 cycles at x2 after a narrowing and 14 cycles at x4 after a widening (LANES 4), RX latency 13 cycles in every case | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | RX latency, same runs | no limit below x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, the RTL of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | missed on commit 9d396c1: setup -11.8 ps at SS on the path from the input `phy_tx_strobe` through `u_power_mgr` to a flop of `u_lane_tx`, hold 13.0 ps (SS), setup 667.7 ps and hold 27.3 ps (FF), 421,434 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. On commit 9e4fd29 the block met setup with 24.4 ps | `make synth SYNTH_BUILD=4-64-4` |
@@ -129,6 +129,6 @@ The items below are open in this version. Each has its reason.
 | Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The checks of the flit builder and the RX checker were stopped unfinished. For those units the evidence is their unit tests, the CRC pipe and reorder proofs and the top-level tests, which pass. Each CRC slice has its own three stage gates on the enables of the pipe, so a pipe has 9 gates, which was read from the code and not proved. |
 | Gate-level macro model | The replay buffer offers a payload on the read port of an idle bank, which it keeps awake until the take, so it relies on the RAM macro holding its read data while not enabled. The RAM wrapper's RTL model holds it, while the platform's behavioural model of `fakeram7_64x256` gives unknown data on a cycle without `ce_in`. `make gls` now models the hold. With the platform's behaviour the routed jj_replay_buf fails every one of its 8 unit tests on a payload compare, and with the hold it passes them all. No datasheet of the macro states either behaviour. |
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
-| Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because none is specified below x16, and reports the failed runs. |
+| Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because the Interface Specification states the limits at x16 only, and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
 | CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. `.ci/run` on a clean clone of commit 832de23 (the RTL of this version), with CI=true and an empty HOME, on a machine shared with a layout run of 2 threads, passed lint, elab, test (264 passed, 39 minutes in pytest), coverage and formal in about 48 minutes. Its mutants stage (124 live rows and 9 proofs, about 48 minutes in the previous landing's CI) was still running when this version was cut, so its result is not given here. An earlier run of the same checks, on the commit before, failed `test_deskew_spread` (row on the health timer) and was stopped. |
