@@ -91,11 +91,7 @@ def main():
     rows += width_rows(results)
     figures = idle_rows(results)
 
-    print(f"{'Target':<58}{'Measured':<30}{'Limit':<16}Result")
-    for name, measured, limit, met in rows:
-        print(f"{name:<58}{measured:<30}{limit:<16}{'met' if met else 'MISSED'}")
-    for name, measured in figures:
-        print(f"{name:<58}{measured:<30}{'none':<16}figure")
+    print_table(rows, figures, [])
     for value in details:
         print(f"delay {value['delay']} cycles each way: {value['bad_flits']} bad flits ({value['bad_data_flits']} data) "
               f"over {value['cycles']} cycles, {value['replayed']} resent, {value['go_backs']} go-backs, "
@@ -171,13 +167,9 @@ def idle_rows(results):
 
 
 def narrow_report(lanes, results, failed):
-    """Stall against its limit, latency as figures.
-
-    The latency limits are specified at x16 only, so a build that cannot
-    reach x16 reports its latency without one. The tests still assert the
-    x16 limits and fail when a figure is above them.
-    """
-    rows, figures = [], []
+    """Stall and latency of a narrower build against the limits of the x16
+    build, which the requirements give with no width."""
+    rows = []
     stall = results / "width_stall.json"
     if stall.exists():
         value = json.loads(stall.read_text())
@@ -192,14 +184,25 @@ def narrow_report(lanes, results, failed):
     latency = results / "latency.json"
     if latency.exists():
         value = json.loads(latency.read_text())
-        figures.append((f"TX latency, x{lanes}, no gap pending", f"{value['tx_latency_max']} cycles"))
-        figures.append((f"RX latency, x{lanes}, no gap pending", f"{value['rx_latency_max']} cycles"))
+        rows += latency_rows(f"x{lanes}, no gap pending", value, value)
     after = results / "width_latency.json"
     if after.exists():
-        for row in json.loads(after.read_text())["rows"]:
-            figures.append((f"TX latency, x{row['width']} after {row['change']}", f"{row['tx_latency_max']} cycles"))
-            figures.append((f"RX latency, x{row['width']} after {row['change']}", f"{row['rx_latency_max']} cycles"))
+        value = json.loads(after.read_text())
+        for row in value["rows"]:
+            rows += latency_rows(f"x{row['width']} after {row['change']}", row, value)
 
+    print_table(rows, [], failed)
+    return 0 if len(rows) == 7 and all(row[3] for row in rows) and not failed else 1
+
+
+def latency_rows(name, figure, limits):
+    return [(f"TX latency, {name}", f"{figure['tx_latency_max']} cycles", f"at most {limits['tx_limit']}",
+             figure["tx_latency_max"] <= limits["tx_limit"]),
+            (f"RX latency, {name}", f"{figure['rx_latency_max']} cycles", f"at most {limits['rx_limit']}",
+             figure["rx_latency_max"] <= limits["rx_limit"])]
+
+
+def print_table(rows, figures, failed):
     print(f"{'Target':<58}{'Measured':<30}{'Limit':<16}Result")
     for name, measured, limit, met in rows:
         print(f"{name:<58}{measured:<30}{limit:<16}{'met' if met else 'MISSED'}")
@@ -207,7 +210,6 @@ def narrow_report(lanes, results, failed):
         print(f"{name:<58}{measured:<30}{'none':<16}figure")
     for line in failed:
         print(f"run failed: {line}")
-    return 0 if len(rows) == 1 and len(figures) == 6 and all(row[3] for row in rows) and not failed else 1
 
 
 if __name__ == "__main__":
