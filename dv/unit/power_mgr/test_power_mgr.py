@@ -2015,6 +2015,44 @@ async def retrain_after_closing_flits(dut):
     assert bench.events["retrain_done"] == 1 and bench.events["link_down"] == 0
 
 
+@cocotb.test()
+async def retrain_before_closing_flits(dut):
+    """RETRAIN_REQ in IDLE_ENTRY while the closing flits still go out stamps
+    RETRAIN into a flit before any training word, both at the agreement and
+    late in the closing flits."""
+    bench = PowerBench(dut, 41)
+    await idle_up(bench)
+    far_answers(bench, CTL_IDLE_ACK)
+
+    for closing in (0, 10):
+        dut.idle_en.value = 1
+        await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 3000, "IDLE_ENTRY")
+        dut.idle_en.value = 0
+        sent = 0
+        while sent < closing:
+            await bench.step()
+            sent += int(dut.wire_flit.value)
+        assert bench.state() == IDLE_ENTRY and int(dut.tx_flits.value) == 1
+        assert int(dut.phy_tx_lane_en.value) == lane_mask(1)
+
+        # RETRAIN on a flit, then training words
+        bench.stamped.clear()
+        retrains = bench.events["retrain"]
+        await pulse(bench, retrain_req=1)
+        assert bench.state() == RETRAIN and bench.events["retrain"] == retrains + 1
+        for _ in range(200):
+            if int(dut.tx_train.value):
+                break
+            await bench.step()
+        assert int(dut.tx_train.value) == lane_mask(1), "no training after the retrain request"
+        assert (CTL_RETRAIN, 0) in bench.stamped, \
+            f"training without RETRAIN after {closing} closing flits: {bench.stamped}"
+        assert int(dut.phy_wake_req.value) == 1 and int(dut.tx_live.value) == 1
+        await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+
+    assert bench.events["retrain_done"] == 2 and bench.events["link_down"] == 0
+
+
 async def refuse_request(bench):
     """The far end answers the DUT's IDLE_REQ with IDLE_NAK soon after it is
     stamped, well inside RETRY_TIMEOUT as section 9.1 requires."""
