@@ -101,7 +101,8 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     no idle answer in RETRAIN or WAKE, no dropped
                                                     want loaded in the cycle of its drop, and
                                                     training without a RETRAIN flit on a retrain
-                                                    request in IDLE_ENTRY after the closing flits
+                                                    request in IDLE_ENTRY after the closing flits,
+                                                    and with one before them
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB
@@ -727,7 +728,7 @@ M138 differs from the clean RTL only while a read is wanted and held back, by an
 No row's old or new text has been rewritten. The changes made to rows after their runs, and the rows drawn to replace others, are listed below.
 
 - Redrawn: M31 and M32 were drawn in place of M05 and M19, whose lines had gone, M33 to keep thirty live rows, and M34 to M39 after M08, M09, M17, M21, M22 and M33 were dropped, the packer rows with the packer split. M72 and M73 were drawn in place of M48 and M36, whose waivers had not been proved, and M79 in place of the survivor M75.
-- Tests rewritten: the AUTO_WIDTH test was added to M40, M41 and M42 before their first recorded run, because the random width test alone, which runs with SW_WIDTH, did not kill them. The reorder buffer test was added to M66 and the lost-grant tests to M89, each after the row survived. The RX checker edge test was added to M140 to M143 before their first run, because the cases of design review rows W1 to W4 are in that test alone.
+- Tests rewritten: the AUTO_WIDTH test was added to M40, M41 and M42 before their first recorded run, because the random width test alone, which runs with SW_WIDTH, did not kill them. The reorder buffer test was added to M66 and the lost-grant tests to M89, each after the row survived. The flit builder unit test took the place of the package test in M165 after the row survived on commit 4471c80, because the package test never calls lane_fifo_depth, while the flit builder sizes its count of free lane FIFO entries from it. The lane transmit test at LANES 16 passes on the mutant and was not added. The RX checker edge test was added to M140 to M143 before their first run, because the cases of design review rows W1 to W4 are in that test alone.
 - Moved: M01, M14, M15, M63, M65, M75 and M78 took the file and line that their unchanged lines took in the training control and the power manager. M62, M83 and M90 took the file and line of their unchanged lines when the reorder buffer was split into a submodule per half and its output queue into bit slices, M62 in ``jj_reorder_slice`` and the other two in ``jj_reorder_half``. M10 took the line of its unchanged line in lane receive, which lines added above it had moved closer to another line of the same text, and was killed again there. M03 took the file and line of its unchanged line in the CRC slice (``jj_crc_slice``) when the CRC pipe was cut into slices, and was killed again there by its test.
 
 - Added by hand: M137 and M138 were written on the bank address lines of the retry controller changed in this version, beside M136 from ``scripts/mutants.py draw --since``. The draw takes one row per line and finds no operator on the bank_addr line, whose arms hold part selects, so M137 swaps those arms and M138 reads read_issue for read_want on the line of M136.
@@ -771,36 +772,33 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. The rows drawn or brought back in this version were run with ``scripts/mutants.py run`` on the lines of this version, M155 to M166 on commit 4471c80, and the proved rows with ``scripts/mutants.py prove``. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below. The rows drawn or brought back in this version were run with ``scripts/mutants.py run`` on the lines of this version, M155 to M166 on commit 4471c80, and the proved rows with ``scripts/mutants.py prove``. M157 and M165 survived that run and were run again on commit 0579584, whose RTL is that of commit 4471c80, after a power manager test was added for M157 and M165 was given the flit builder unit test. Both are killed. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      124   Each by a test named in its row
+Killed      126   Each by a test named in its row
 Proved      9     M18, M61, M105, M110, M111, M112, M129, M138 and M146
 Waived      0
-Survived    3     M157, M160 and M165, known issues
+Survived    1     M160, a known issue
 Dropped     29    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
 Total       165
 ==========  ====  ================================================================
 
-The three survivors are listed in the table below.
+The survivor is listed in the table below.
 
 =====  ===========================================  ==========================================================
 Row    Fault                                        Why no test fails
 =====  ===========================================  ==========================================================
-M157   Power manager, quiet_retrain true in the     No test retrains its own end in IDLE_ENTRY before the
-       whole of IDLE_ENTRY                          closing flits stop. The mutant then trains at once and
-                                                    sends no RETRAIN.
 M160   Lane receive, live_older kept in reset       Equivalent from reset by reading, not proved. live_older
                                                     is read only ANDed with live_window, which is reset and
                                                     loads it with zero at the first valid word.
-M165   Package, lane FIFO depth 7 at x16 and 4 at   The package test of the row never calls lane_fifo_depth.
-       x8                                           The flit builder unit test fails on the same mutant.
 =====  ===========================================  ==========================================================
 
-A proof of M160 needs a miter that tracks the rotation, deskew and flit registers of lane receive, which have no reset, as the M111 miter does for the lane FIFO, and none has been written. A miter of M157 with the power manager pair failed its induction within seconds, on a reachable own retrain in IDLE_ENTRY, so the fault is not equivalent.
+A proof of M160 needs a miter that tracks the rotation, deskew and flit registers of lane receive, which have no reset, as the M111 miter does for the lane FIFO, and none has been written.
+
+M157 makes quiet_retrain true in the whole of IDLE_ENTRY, so an own retrain before the closing flits stop trains at once and sends no RETRAIN. A miter of M157 with the power manager pair failed its induction within seconds, on a reachable own retrain in IDLE_ENTRY, so the fault is not equivalent. The power manager unit test ``retrain_before_closing_flits`` writes RETRAIN_REQ at the agreement and again after 10 closing flits, and expects RETRAIN stamped before the first training word, which fails on the mutant. M165 raises the lane FIFO depth to 7 at x16 and 4 at x8, and three tests of the flit builder unit test fail on it with ready high and no free entry left.
 
 The fault of the dropped M36 came back as M111 on the same line, survived its test and is proved equivalent by ``scripts/mutants.py prove M111`` at LANES 4, 8 and 16 at every output that the Juja-DLL Interface Specification, section 5.5, defines, with the word of a lane compared only from its first RESEED word after an enable, because the specification leaves the scrambler state undefined until then and the mutant differs only there.
 
