@@ -122,7 +122,7 @@ The items below are open in this version. Each has its reason.
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
-| Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The checks of the flit builder and the RX checker were stopped unfinished. For those units the evidence is their unit tests, the CRC pipe and reorder proofs and the top-level tests, which pass. Each CRC slice has its own three stage gates on the enables of the pipe, so a pipe has 9 gates, which was read from the code and not proved. |
+| Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The whole flit builder and RX checker did not finish in 20 minutes, so each was checked in two parts at 4-64-4 (`syn/equiv/run.sh`). The CRC pipe of each unit was proved equal to the flat pipe before the cut, and each unit with its pipe cut out was proved equal to the unit before the cut, in at most 23 minutes per check. These checks model the clock gate as a latch and an AND, so they also prove that the nine gates of a sliced pipe load its registers as its three gates did before. The units were not checked in one piece, and the reorder buffer at 1,920 bits rests on its unit tests and proofs. |
 | Gate-level macro model | The replay buffer offers a payload on the read port of an idle bank, which it keeps awake until the take, so it relies on the RAM macro holding its read data while not enabled. The RAM wrapper's RTL model holds it, while the platform's behavioural model of `fakeram7_64x256` gives unknown data on a cycle without `ce_in`. `make gls` now models the hold. With the platform's behaviour the routed jj_replay_buf fails every one of its 8 unit tests on a payload compare, and with the hold it passes them all. No datasheet of the macro states either behaviour. |
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits of the x16 build, so at LANES 8 and 4 the TX latency and the TX latency after a narrowing fail (14 and 18 cycles at LANES 4), on the RTL of this version and on the lane FIFO of 6 entries alike. `make measure` runs them at the default build only. |
