@@ -80,7 +80,7 @@ The figures below were measured by the make target named in each row, each on th
 | TX latency at LANES 8 and LANES 4, no gap pending, at the widest width, at the width below after a narrowing and back after a widening | at most 12 cycles, as at x16 | missed below x8: 12 cycles at x8, 14 cycles at x4 after a narrowing and 12 cycles at x8 after a widening (LANES 8), 14 cycles at x4, 18 cycles at x2 after a narrowing and 14 cycles at x4 after a widening (LANES 4), RX latency 13 cycles in every case | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | RX latency, same runs | no limit below x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, the RTL of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
-| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | missed on commit 9d396c1: setup -11.8 ps at SS on the path from the input `phy_tx_strobe` through `u_power_mgr` to a flop of `u_lane_tx`, hold 13.0 ps (SS), setup 667.7 ps and hold 27.3 ps (FF), 421,434 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. On commit 9e4fd29 the block met setup with 24.4 ps | `make synth SYNTH_BUILD=4-64-4` |
+| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, the RTL of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 13 of 29 units and parts pass, 10 of them on the RTL of this version: jj_replay_buf at commit 9f8a075 with its macros in columns (16,656 cells with 8 macros, WC setup 28.9 ps and hold 58.7 ps, BC setup 591.7 ps and hold 21.4 ps, no DRC violation), jj_power_mgr, jj_reorder_control, jj_flit_builder_crc and jj_rx_check_seq at 9d396c1, and jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync at 2503210. jj_rs_enc (9e4fd29), jj_lane_tx_stripe (005bf0e) and jj_regs (a284d5f) passed on earlier RTL. jj_fec_dec, jj_rx_unpack, jj_lane_rx and 13 parts are not laid out on this RTL (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the run of `.ci/run` on commit 832de23 | `make coverage` |
@@ -110,7 +110,6 @@ The items below are open in this version. Each has its reason.
 | Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit now stand in two columns with a routing channel on their pin edges, and `jj_replay_buf`, which missed in three earlier attempts with 23,911 overflowed global-routing resources, passes on its first run with the columns (no overflow, 9.3% usage). Its 1,920 macro data pins, fed straight from its ports, needed 7,518 hold buffers, so the flow's repair may now add buffers up to 100% of the instances. Ten units and parts pass on the RTL of this version, and `jj_rs_enc`, `jj_lane_tx_stripe` and `jj_regs` passed on earlier RTL and have to run again. `jj_fec_dec` was run at commit 052e2b8 and stopped in detailed routing, before its time limit would have ended it, with an estimated worst setup slack of -10.3 ps after global routing, the same as the stopped run of commit 005bf0e. The syndrome stage of the FEC decoder no longer takes the clean-null compare as a load enable, which raises its setup slack in `make synth` at 16-256-4 from 90.6 ps to 383.8 ps, and the unit has not been laid out on that RTL. No run is counted as an attempt at the unit. `jj_rx_unpack`, `jj_lane_rx` and 13 parts have not been run on this RTL. jj_tx_packer, jj_flit_builder, jj_rx_check, jj_lane_tx and jj_reorder_buf are now laid out in 18 parts cut from the elaborated block, each below 30,000 cells in the flow's synthesis, apart from `jj_tx_packer_write` (31,577) and `jj_tx_packer_read` (32,024). The layout of the reorder halves with their macros has not been tried. `make gls` passed on the routed jj_replay_buf, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync, each on its unit testbench at the commit of its layout. On the routed jj_power_mgr of commit 9d396c1 it fails 2 of its 43 unit tests, `wants_dropped_at_once` and `idle_request_in_training`, which read the internal signal `want` of the power manager, a name the routed netlist does not keep, and the other 41 pass. These two tests do not yet skip that read in a gate-level run, as the replay buffer testbench now does for its bank sleep. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9d396c1 the block misses it by 1.6 ps on the 1,920 data pins of the replay macros, which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 9d396c1 no macro pin misses hold, with 7.8 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 9d396c1, the RTL of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 23.0 ps on a path that ends at the sleep register of a replay bank, where the run of commit ae62f66 traced it from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again in this run. The reorder buffer, cut into halves and queue slices in this version, meets setup with 18.5 ps at SS timed alone, where it had 65.9 ps, and its worst path was not traced. |
-| Whole block at 4-64-4 | `make synth SYNTH_BUILD=4-64-4` on commit 9d396c1 misses setup at the slow corner by 11.8 ps on the path from the input `phy_tx_strobe` (with its input delay of 30% of the period) through 11 cells of `u_power_mgr` and 18 cells of `u_lane_tx` to a flop of the lane output. Two other endpoints of the lane output miss by 5.4 ps and 2.1 ps. Every unit timed alone meets setup. On commit 9e4fd29 the block met setup with 24.4 ps, and its worst path at the fast corner ran from the same input through the power manager to lane transmit. This version changed both ends of the path, the lane FIFO (2 entries at LANES 4, 6 before) and the power manager, and which change lengthened it was not found. The path is to be cut by a register in the RTL, not by the constraints. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
 | Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9d396c1, the RTL of this version, in one run of the target (2,908 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word. That run's macro model gave X on a cycle without `ce_in`, and `bringup` sends no replay, so it did not reach the held read port of the row on the gate-level macro model. The netlist comes from a `make synth` run that missed setup at 4-64-4 (row on the whole block at 4-64-4). The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run outside make formal, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
