@@ -68,7 +68,7 @@ part_netlist() {
 # part, which must be laid out already. The two netlists are equal when
 # their statements are the same once the names of the parts and of their
 # instances are left out, and the twin then takes the row of the first part.
-first=$(awk -v unit="$unit" '!/^#/ && $1 == unit { print $2 }' syn/pnr/twins)
+first=$(awk -v unit="${unit:-}" '!/^#/ && $1 == unit { print $2 }' syn/pnr/twins)
 if [[ $mode == run && -n $first ]]; then
   out=$dir/$unit
   rm -rf "$out"
