@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. Row Y2 was found by a long run of the request cluster test, and there the link model was wrong and the RTL was kept. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -339,6 +339,15 @@ Y1   All lanes drop and return with new delays       Medium    The RTL follows s
      lane aligned on them, its old WCOUNT set the              slot for the deskew delays to shrink.
      deskew reference, and a lane within the 8-word
      range raised a skew fault.
+Y2   End a widens from x8 to x16. The returning      Low       The RTL follows sections 7.5 and 8.3. The     Power manager unit test
+     lanes send a training sequence and the first              request was handed over after every           width_retrain_during_widening, with the
+     WIDTH_REQ is loaded into the request register,            returning lane had sent a complete sequence,  retrain before the lanes train and in the
+     and a RETRAIN from b drops the change in the              so it goes out although the retrain no        cycle after the load. Model self-checks
+     next cycle. The request is stamped after the              longer needs it. The link model now keeps     width_monitor_lanes_stop_* (the two passing
+     returning lanes are disabled, and the link                the marks of a lane's last enable for 8 wire  cases fail on the old model). Top-level run
+     model reported it as a first WIDTH_REQ sent               flits after its disable. A request whose      test_hunt_request_cluster_retry_first.
+     before lane 8 had trained, because its lane               lanes had not trained still fails.
+     marks were cleared at the disable.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review

@@ -102,7 +102,10 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     want loaded in the cycle of its drop, and
                                                     training without a RETRAIN flit on a retrain
                                                     request in IDLE_ENTRY after the closing flits,
-                                                    and with one before them
+                                                    and with one before them, and a retrain during
+                                                    a widening, with no WIDTH_REQ loaded before
+                                                    the returning lanes train and one loaded just
+                                                    before the drop stamped once
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C,
                                                     a fault wins over a clear), core and APB

@@ -261,6 +261,7 @@ class WireFlit:
     first_strobe: int = -1
     enabled_at: list = None
     trained_at: list = None
+    stopped: list = None
 
     @property
     def header(self):
@@ -431,7 +432,7 @@ class WireTap:
         self.words = []
         self.first_cycle = 0
         self.first_strobe = 0
-        self.first_lanes = ([None] * lanes, [None] * lanes)
+        self.first_lanes = ([None] * lanes, [None] * lanes, [None] * lanes)
         self.flit_error = 0
         self.flits = []
         self.training = {}
@@ -453,10 +454,12 @@ class WireTap:
         self.switches = []
         self.mask_flits = 0
 
-        # Training sequences per lane since its enable, in word slots
+        # Training sequences per lane since its enable, in word slots, and
+        # the marks of its last enable with the flit count at its disable
         self.sequence_run = [0] * lanes
         self.enabled_at = [None] * lanes
         self.trained_at = [None] * lanes
+        self.stopped = [None] * lanes
 
         # Runs of training on lane 0, each with its whole sequences, the
         # cycle of the first word of each and whether every word of it
@@ -514,7 +517,7 @@ class WireTap:
 
         # Lane marks are taken before this slot's enables, because a retrain
         # can disable the returning lanes in the slot where a flit starts
-        marks = (list(self.enabled_at), list(self.trained_at))
+        marks = (list(self.enabled_at), list(self.trained_at), list(self.stopped))
         self._follow_sequences(words, lane_en)
         if not lane_en & 1:
             self.reset()
@@ -607,7 +610,7 @@ class WireTap:
         # can disable returning lanes before the flit ends
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error,
                           first_strobe=self.first_strobe, enabled_at=self.first_lanes[0],
-                          trained_at=self.first_lanes[1])
+                          trained_at=self.first_lanes[1], stopped=self.first_lanes[2])
         if self.check_sealed:
             record.sealed = flit_is_sealed(flit)
         self._follow_width(record)
@@ -635,12 +638,15 @@ class WireTap:
     def _follow_sequences(self, words, lane_en):
         for lane in range(self.lanes):
             if not (lane_en >> lane) & 1:
+                if self.enabled_at[lane] is not None:
+                    self.stopped[lane] = (self.enabled_at[lane], self.trained_at[lane], self.count)
                 self.sequence_run[lane] = 0
                 self.enabled_at[lane] = None
                 self.trained_at[lane] = None
                 continue
             if self.enabled_at[lane] is None:
                 self.enabled_at[lane] = self.strobes
+                self.stopped[lane] = None
             fields = training_fields(words[lane])
             if fields is None or fields["lane"] != lane:
                 self.sequence_run[lane] = 0

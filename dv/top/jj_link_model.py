@@ -909,6 +909,10 @@ SWITCH_WCOUNT_ALIGN = 8
 # training words with LIVE = 0 that follow it
 STOP_SLACK = 8
 
+# Wire flits that may start between a drop that disables the returning lanes
+# and the flit of a first WIDTH_REQ handed to the header stamp before it
+DROP_SLACK = 8
+
 
 class WidthMonitor:
     """Predicts widths and SWITCH_SEQ of one direction and checks the countdown.
@@ -918,10 +922,13 @@ class WidthMonitor:
     with at most one RETRY in place of a count, the first one included, and
     the switch flit starts at a wire-word count that is a multiple of 8. The
     first WIDTH_REQ of a widening starts on the wire only after every
-    returning lane has sent a complete training sequence. The sender records
-    the SEQ of the switch flit. A receiver that trusted a countdown header records that of the
-    first trusted flit from the switch flit on, and one that trusted none
-    keeps the old width and its old RX_SWITCH. Once countdown 31 is on the
+    returning lane has sent a complete training sequence. A retrain that
+    drops the change after the request is handed to the header stamp can
+    disable those lanes up to DROP_SLACK wire flits before it (section 7.5).
+    The sender records the SEQ of the switch flit. A receiver that trusted
+    a countdown header records that of the first trusted flit from the
+    switch flit on, and one that trusted none keeps the old width and its
+    old RX_SWITCH. Once countdown 31 is on the
     wire only a link-down stops the countdown, and a retrain trains after
     the switch flit (section 8.4).
     """
@@ -1074,6 +1081,7 @@ class WidthMonitor:
 
         enabled_at = record.enabled_at if record.enabled_at is not None else self.tap.enabled_at
         trained_at = record.trained_at if record.trained_at is not None else self.tap.trained_at
+        stopped = record.stopped if record.stopped is not None else self.tap.stopped
 
         # Repeats are free, even one stamped after an abandon has disabled
         # the lanes, but a change started again re-enables them and its
@@ -1086,12 +1094,16 @@ class WidthMonitor:
 
         # The header sits in the first word slot of the flit, so the slot
         # with RESEED = 1 must come before it
+        # A lane disabled shortly before the flit is judged by the training
+        # of its last enable
         for lane in returning:
-            trained = trained_at[lane]
+            enabled, trained = enabled_at[lane], trained_at[lane]
+            if enabled is None and stopped[lane] is not None and record.index - stopped[lane][2] <= DROP_SLACK:
+                enabled, trained = stopped[lane][:2]
             if trained is None or trained >= record.first_strobe:
                 self.error(f"wire flit {record.index}: first WIDTH_REQ for x{new} before lane {lane} "
                            f"sent a complete training sequence (flit at word slot {record.first_strobe}, "
-                           f"lane enabled at {enabled_at[lane]}, sequence ended at {trained})")
+                           f"lane enabled at {enabled}, sequence ended at {trained})")
                 return
 
 

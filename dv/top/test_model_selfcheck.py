@@ -12,8 +12,8 @@ import jj_ref_rs
 from jj_channel import (UNCORRECTABLE, WORD_BITS, WORD_MASK, Direction, ErrorPlan, decode, decode_codeword, flit_is_sealed,
                         header_fields, random_skews, scrambler_seed, scrambler_step, symbol_errors, syndromes,
                         training_fields, training_word, WireFlit, WireTap)
-from jj_link_model import (CreditLedger, IdleMonitor, LaneWords, ModelEnd, PacketSource, Scoreboard, WidthMonitor,
-                           WireChecker)
+from jj_link_model import (DROP_SLACK, CreditLedger, IdleMonitor, LaneWords, ModelEnd, PacketSource, Scoreboard,
+                           WidthMonitor, WireChecker)
 from jj_channel import crc64 as channel_crc
 from jj_ref_crc import crc64 as bitwise_crc
 from jj_ref_crc import flit_crc, insert_crc
@@ -479,6 +479,50 @@ def test_width_monitor_lanes_stop_inside_request():
             break
     assert requests and lane_en == 0xFF, "the returning lanes never stopped inside the WIDTH_REQ flit"
     assert not monitor.errors, monitor.errors
+
+
+def stopped_request_errors(flits_before, late_training=False):
+    """Errors of a first WIDTH_REQ for x16 from x8 whose returning lanes are
+    disabled at the start of the wire flit flits_before ahead of it."""
+    lanes = 16
+    index = None
+    for dry in (True, False):
+        sender = SwitchingSender(lanes, 16, late_training=late_training)
+        sender.width = 8
+        sender.messages.extendleft([0x400] * 2 * DROP_SLACK)
+        tap = WireTap(lanes, random.Random(1))
+        monitor = WidthMonitor("a->b", tap)
+        tap.listeners.append(monitor.flit)
+        requests = []
+        tap.listeners.append(lambda record: requests.append(record.index) if (record.flit >> 5) & 0x3F == 2 else None)
+        lane_en = (1 << lanes) - 1
+        for _ in range(3000):
+            if not dry and tap.word_index == 0 and tap.count >= index - flits_before:
+                lane_en = 0xFF
+            tap.strobe(0, sender.step(), lane_en)
+            if requests:
+                break
+        assert requests, "no WIDTH_REQ was sent"
+        index = requests[0]
+    return monitor.errors
+
+
+@pytest.mark.parametrize("flits_before", [1, DROP_SLACK])
+def test_width_monitor_lanes_stop_before_request(flits_before):
+    """A retrain can disable trained returning lanes after the request is
+    handed to the header stamp, and the request still goes out (section 7.5)."""
+    errors = stopped_request_errors(flits_before)
+    assert not errors, errors
+
+
+def test_width_monitor_lanes_stop_long_before_request():
+    errors = stopped_request_errors(DROP_SLACK + 1)
+    assert any("first WIDTH_REQ for x16 before lane 8" in text for text in errors), errors
+
+
+def test_width_monitor_untrained_lanes_stop_before_request():
+    errors = stopped_request_errors(1, late_training=True)
+    assert any("first WIDTH_REQ for x16 before lane 8" in text for text in errors), errors
 
 
 # ============================================================================

@@ -1592,6 +1592,74 @@ async def wants_dropped_at_once(dut):
     assert (CTL_WIDTH_GRANT, top) not in bench.stamped[stamps:]
 
 
+@cocotb.test()
+async def width_retrain_during_widening(dut):
+    """A retrain drops a widening whose returning lanes are enabled. Before
+    they have trained no WIDTH_REQ of the change is loaded. A first WIDTH_REQ
+    loaded before the drop is still stamped once, after the returning lanes
+    are disabled, and no further request of the change is loaded."""
+    bench = PowerBench(dut, 41)
+    top = bench.lanes.bit_length() - 1
+    await bench.start(Peer(bench.rng, top), top - 1)
+    await bring_up(bench, top - 1, top, 2)
+    returning = lane_mask(top) & ~lane_mask(top - 1)
+
+    async def widen():
+        bench.stamped.clear()
+        dut.sw_width.value = top
+        await bench.run_until(lambda: int(dut.tx_train.value) == returning, 50, "returning lanes")
+        await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == lane_mask(top), 20, "returning enables")
+
+    async def retrain_to_active():
+        await bench.run_until(lambda: int(dut.tx_train.value) == lane_mask(top - 1), 300, "retrain training")
+        assert int(dut.tx_width.value) == top - 1
+        await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after retrain")
+
+    # Retrain before the returning lanes have trained
+    await widen()
+    bench.force = {"tx_trained": 0}
+    await bench.run(4)
+    bench.force = {"tx_trained": 0, "retrain_req": 1}
+    await bench.step()
+    bench.force = {"tx_trained": 0, "retrain_req": 0}
+    for _ in range(300):
+        await bench.step()
+        assert not (int(dut.req_valid.value) and int(dut.req_type.value) == CTL_WIDTH_REQ), \
+            "WIDTH_REQ loaded for a widening dropped before its lanes trained"
+        if int(dut.tx_train.value) == lane_mask(top - 1):
+            break
+    bench.force = {}
+    assert int(dut.phy_tx_lane_en.value) & returning == 0
+    assert (CTL_WIDTH_REQ, top) not in bench.stamped, f"stamped {bench.stamped}"
+    dut.sw_width.value = top - 1
+    await retrain_to_active()
+    await bench.run(50)
+    assert int(dut.width_busy.value) == 0
+
+    # Retrain in the cycle after the first WIDTH_REQ is loaded
+    bench.stall = True
+    await widen()
+    await bench.run_until(lambda: int(dut.req_valid.value) == 1 and int(dut.req_type.value) == CTL_WIDTH_REQ,
+                          200, "WIDTH_REQ loaded")
+    assert int(dut.req_arg.value) == top and bench.trained & returning == returning
+    await pulse(bench, retrain_req=1)
+    assert int(dut.width_busy.value) == 0 and int(dut.tx_train.value) & returning == 0
+    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == lane_mask(top - 1), 20, "returning disables")
+    bench.stall = False
+    loads = 0
+    for _ in range(300):
+        stamped = (CTL_WIDTH_REQ, top) in bench.stamped
+        await bench.step()
+        if int(dut.tx_train.value) == lane_mask(top - 1):
+            break
+        if stamped and int(dut.req_valid.value) and int(dut.req_type.value) == CTL_WIDTH_REQ:
+            loads += 1
+    assert bench.stamped.count((CTL_WIDTH_REQ, top)) == 1, f"stamped {bench.stamped}"
+    assert loads == 0, "WIDTH_REQ loaded again after the drop"
+    dut.sw_width.value = top - 1
+    await retrain_to_active()
+
+
 # ============================================================================
 # Low-power idle
 # ============================================================================
