@@ -86,7 +86,7 @@ The figures below were measured by the make target named in each row, each on th
 | Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the run of `.ci/run` on commit 832de23 | `make coverage` |
 | Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the same run | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
-| Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. None of the long runs has been run on the RTL of this version | `make long` |
+| Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit 4b6bd6c, with the RTL of this version, `JJ_COVERAGE=1 make long JOBS=2` passed 71 of its 73 tests in 30 minutes at their default seeds. `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` failed on the link model's rule for the first WIDTH_REQ of a widening, because the model dropped the marks of a returning lane at its disable, where the request had been handed to the header stamp before a retrain dropped the change (Juja-DLL Design Review, row Y2). With the model corrected, `test_hunt_request_cluster_retry_first` passes, and `test_hunt_request_cluster_long[16]` fails later in the same run (section 4) | `make long` |
 | Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 165 rows, 136 of them live: 126 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M155 to M166, drawn on the RTL lines changed since commit 7ff3b0e, were run on commit 4471c80. M157 and M165, which survived that run, were run again on commit 0579584, whose RTL is that of commit 4471c80, and are killed by a new power manager unit test and by the flit builder unit test. The rows drawn or moved in this version were each run alone with `scripts/mutants.py`. In the CI run of commit 832de23 the `make mutants` stage reported M10 as surviving, because lines added above it had moved it closer to another line of the same text. Its row now gives its line again, and `scripts/mutants.py run M10` kills it. That stage had not ended when these figures were written | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
@@ -116,6 +116,7 @@ The items below are open in this version. Each has its reason.
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word after a rise is not taken into the alignment window. That word is marked dead, and the alignment search tests only a window of two live words. Before this version the window was tested twice at the rotation where the search had stopped, while it still held words from before the fall. A lane that had carried training words then aligned on its old delay, and their WCOUNT could set a wrong deskew reference and a skew fault on a lane within the 8-word range (Juja-DLL Design Review, row Y1). The unit test `return_with_stale_window` fails on the RTL without the change. The property of `dv/formal/undecided/lane_first_word.sby`, that every live word enters the window, fails by design and is not run. The case needs the search to stop at the lane's own rotation, about once in 128 returns of a lane that carried training words, so in the two-end link it can arise when lanes return from a lock loss during a training. No top-level test sets it up on purpose. At the PHY strobe of 15 cycles in 16 the deskew delays shrink in the slots without a word, so there the old RTL would most likely have shown a LANE_FAULT bit and a late alignment rather than a failed training, which was found by reading and not run. |
 | Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129, M138 and M146 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M101 and M131 lost their lines to the training control changes of design review row X1 and come back as M144 and M145, and M146 to M151 were drawn on the other changed lines. The power manager unit test kills all of them except M146, which sets the flop that delays linked in reset and is proved equivalent by the miter of the power manager pair, because the state after any reset is DISABLED, where that flop is loaded with a low linked before it is read. M81, M85 and M93 lost their lines when the reorder buffer was split by half and come back as M152 to M154, which the RX checker unit tests kill, and M03, M62, M83 and M90 moved with their unchanged lines into the CRC slice and the reorder half and slice and are killed there again. M155 to M166 were drawn on the other lines changed since commit 7ff3b0e, in the power manager, width control, lane receive and alignment, span select, reorder buffer and slice, TX slot banks and the lane FIFO depth of the package. Nine were killed by the tests of their rows on the first run and M157 and M165 on a second run with new tests, and M160 survives (section 4, Surviving mutants). The changed lines of the FEC decoder and the CRC pipe hold no operator of the draw, and the one such line of the CRC slice already carries M03. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand, because the draw takes one row per line and finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
+| Long request cluster at seed 1 | `test_hunt_request_cluster_long[16]` (30,000 cycles, seed 1, a `make long` test outside CI) fails at about cycle 21,803 with "a->b: wire flit 5589 is not sealed", for flits 5589 to 5593. After a LINK_EN pulse at end b, end a goes down, reloads its transmit width to x2 at once and disables lanes 2 to 15, while its null flits at x16 run on to the next sequence boundary, so those flits are broken on the wire. This reading of the log has not been confirmed with a trace, and whether the RTL or the link model is wrong there has not been decided. The two RTL lines involved (the width reload on a fresh training and the transmit lane enables) are older than commit f7f6ec3, on which the run stopped earlier on the model's WIDTH_REQ rule. The test stays in and fails. |
 | Surviving mutants | M160 keeps `live_older` of lane receive through reset. It is read only ANDed with `live_window`, which is reset and loads `live_older` with zero at the first valid word, so the fault cannot reach an output after reset, but no proof has been written. Its miter would have to track the rotation, deskew and flit registers that have no reset, as the M111 miter does for the lane FIFO. The row keeps its test and the status survived (Juja-DLL Test Plan, section 7.3). M157 and M165 survived on commit 4471c80 and are killed on commit 0579584. The power manager unit test `retrain_before_closing_flits` now retrains its own end in IDLE_ENTRY while `tx_quiet` is low, and M165 names the flit builder unit test, which fails on it (`ready` high with no credit left), in place of the package test, which never calls `lane_fifo_depth`. |
 | Training lengths | WAKE counts a fixed 8 whole sequences after both receivers report alignment, with no register field, and TRAIN and RETRAIN count 64. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. `retrain_reaches_entry` checks the 64 of a retraining end exactly on the wire, and the 8 of the end woken against it only to within one sequence, because the ports do not show when the far ALIGNED mark has crossed lane receive. `training_sequences` checks TRAIN, RETRAIN and WAKE against lower bounds. |
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, whose end a waits for a far end that cannot align, lowers TRAIN_TIMEOUT to 8,192 for that reason. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
