@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 9d396c1, whose later commits change the testbench, the layout and gate-level scripts and the documents only. Every feature of section 1 is in the RTL and tested at the top level. On that RTL, `make synth` meets setup and hold at 16-256-4 with its RAM macros at both corners, and `make test` (264 tests), `make coverage` and `make formal` pass in the CI run named in section 4, whose `make mutants` stage had not ended when this version was cut. `make synth SYNTH_BUILD=4-64-4` misses setup by 11.8 ps at the slow corner on one input path of the whole block (section 4). `make measure` was run on commit 4471c80, whose RTL differs from that of commit 9d396c1 in one change of the power manager, and meets every target at 16-256-4. Coverage of `make test` merged with `make long` has not been run on this version. The known issues of section 4 hold no case that loses, repeats or corrupts a flit or hangs the link.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 9d396c1, whose later commits change the testbench, the layout and gate-level scripts and the documents only. Every feature of section 1 is in the RTL and tested at the top level. On that RTL, `make synth` meets setup and hold at 16-256-4 with its RAM macros at both corners, and `make test` (264 tests), `make coverage` and `make formal` pass in the CI run named in section 4, whose `make mutants` stage had not ended when this version was cut. `make synth SYNTH_BUILD=4-64-4` misses setup by 11.8 ps at the slow corner on one input path of the whole block (section 4). `make measure` was run on commit 4471c80, whose RTL differs from that of commit 9d396c1 in one change of the power manager, and meets every target at 16-256-4. Coverage of `make test` merged with `make long` has not been run on this version. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link, but the synthesized lane receive gives wrong words on a lane deskewed by 5 to 8 words (section 4, Deskew delay line in synthesis).
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the run of `.ci/run` named in the CI time row of section 4. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -128,6 +128,7 @@ The items below are open in this version. Each has its reason.
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The checks of the flit builder and the RX checker were stopped unfinished. For those units the evidence is their unit tests, the CRC pipe and reorder proofs and the top-level tests, which pass. Each CRC slice has its own three stage gates on the enables of the pipe, so a pipe has 9 gates, which was read from the code and not proved. |
 | Gate-level macro model | The replay buffer offers a payload on the read port of an idle bank, which it keeps awake until the take, so it relies on the RAM macro holding its read data while not enabled. The RAM wrapper's RTL model holds it, while the platform's behavioural model of `fakeram7_64x256` gives unknown data on a cycle without `ce_in`. `make gls` now models the hold. With the platform's behaviour the routed jj_replay_buf fails every one of its 8 unit tests on a payload compare, and with the hold it passes them all. No datasheet of the macro states either behaviour. |
+| Deskew delay line in synthesis | The tap of the deskew delay line in lane receive reads `line[LINE_SLOT_BITS'(delay[lane]-1)]`. The size cast keeps the sign of `delay_t`, so slang takes the delays 5 to 8 as negative indices outside the line, and the synthesized netlist keeps only slots 0 to 3 of each lane, while Verilator reads slots 4 to 7. A lane deskewed by 5 to 8 words therefore gives a wrong word in every netlist of this RTL, which the RTL runs in Verilator do not show. The routed `jj_lane_rx_deskew` of commit 6a8cccc fails all 13 tests of `test_jj_lane_rx[4]` in its mixed run, because the testbench reads `hold` and `delay` inside the deskew. With those reads skipped in a scratch copy it still fails 9 of them on flit data (Juja-DLL Synthesis and Timing, section 10). The RTL has not been changed. |
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because the Interface Specification states the limits at x16 only, and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
