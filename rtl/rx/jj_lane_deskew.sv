@@ -145,16 +145,17 @@ module jj_lane_deskew
   // clock.
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic signed [WCOUNT_BITS-1:0]                 offset;
-    delay_t                                        fresh;
-    delay_t                                        held;
-    delay_t                                        shrunk;
-    logic        [   SKEW_MAX-1:0][ENTRY_BITS-1:0] line;
-    logic        [ ENTRY_BITS-1:0]                 entry;
-    logic        [ ENTRY_BITS-1:0]                 tap;
-    logic                                          seeded;
-    logic                                          marker;
-    logic                                          moved;
+    logic signed [   WCOUNT_BITS-1:0]                 offset;
+    delay_t                                           fresh;
+    delay_t                                           held;
+    delay_t                                           shrunk;
+    logic        [      SKEW_MAX-1:0][ENTRY_BITS-1:0] line;
+    logic        [    ENTRY_BITS-1:0]                 entry;
+    logic        [    ENTRY_BITS-1:0]                 tap;
+    logic        [LINE_SLOT_BITS-1:0]                 tap_slot;
+    logic                                             seeded;
+    logic                                             marker;
+    logic                                             moved;
 
     // Delay from the training word count
     assign offset = $signed(fields[lane].wcount - ref_now);
@@ -187,8 +188,12 @@ module jj_lane_deskew
     end
 
     // Delay line and output register
-    assign entry = {in_live[lane], is_ts[lane], fields[lane].reseed, in_word[lane]};
-    assign tap   = delay[lane] <= 0 ? entry : line[LINE_SLOT_BITS'(delay[lane]-1)];
+    assign entry    = {in_live[lane], is_ts[lane], fields[lane].reseed, in_word[lane]};
+
+    // The slot is an unsigned variable. A size cast of the signed delay stays
+    // signed, and synthesis then reads slots 4 to 7 as negative indices.
+    assign tap_slot = LINE_SLOT_BITS'(delay[lane] - 1);
+    assign tap      = delay[lane] <= 0 ? entry : line[tap_slot];
 
     always_ff @(posedge line_clk[lane]) begin
       line <= {line[SKEW_MAX-2:0], entry};

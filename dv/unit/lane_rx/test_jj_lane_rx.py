@@ -3,6 +3,7 @@
 # ============================================================================
 
 import collections
+import os
 import random
 
 import cocotb
@@ -12,6 +13,9 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 import lane_model as lm
 from runner import run
+
+# A netlist of the deskew (JJ_GATE) has no names inside it
+DESKEW_SEEN = not os.environ.get("JJ_GATE")
 
 SOURCES = [
     "rtl/common/jj_enc_flit_if.sv",
@@ -160,7 +164,7 @@ class Harness:
             self.stats["ts"] += 1
             self.last_ts = (int(dut.rx_ts_width.value), int(dut.rx_ts_depth.value), int(dut.rx_ts_live.value),
                             int(dut.rx_ts_aligned.value))
-        if int(dut.u_lane_rx.u_deskew.hold.value):
+        if DESKEW_SEEN and int(dut.u_lane_rx.u_deskew.hold.value):
             self.stats["hold"] += 1
         fault = int(dut.lane_fault.value)
         if self.faults is None:
@@ -314,7 +318,7 @@ async def lanes_train_under_traffic(dut):
         await harness.run(40)
     dut._log.info("stats %s, cycles without a flit %d", dict(harness.stats), harness.flit_gaps)
     assert not harness.sent
-    assert harness.stats["returned"] >= 6 and harness.stats["hold"] > 0
+    assert harness.stats["returned"] >= 6 and (harness.stats["hold"] > 0 or not DESKEW_SEEN)
 
 
 @cocotb.test()
@@ -496,10 +500,11 @@ async def return_with_stale_window(dut):
     await harness.run(600)
     latest = max(skew + int(offset > 0) for skew, offset in new_delays)
     want = [latest - skew - int(offset > 0) for skew, offset in new_delays]
-    raw = dut.u_lane_rx.u_deskew.delay.value.to_unsigned()
-    delay_bits = len(dut.u_lane_rx.u_deskew.delay.value) // harness.lanes
-    delays = [(raw >> (delay_bits * lane)) & ((1 << delay_bits) - 1) for lane in range(width)]
-    assert delays == want, f"deskew delays {delays}, expected {want}"
+    if DESKEW_SEEN:
+        raw = dut.u_lane_rx.u_deskew.delay.value.to_unsigned()
+        delay_bits = len(dut.u_lane_rx.u_deskew.delay.value) // harness.lanes
+        delays = [(raw >> (delay_bits * lane)) & ((1 << delay_bits) - 1) for lane in range(width)]
+        assert delays == want, f"deskew delays {delays}, expected {want}"
     harness.peer.flits = False
     harness.peer.train = lane_set(lanes_mask)
     await harness.run(40)
