@@ -151,6 +151,34 @@ Whole design            1309 of 1310  99.9    793 of 800    99.1
 
 Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 8 uncovered items, 3 are unreachable by design and 5 are reachable. The figures count every item, waived or not. The lowest units are the power and link manager at 99.6 % of lines and the RX checker at 97.6 % of branches.
 
+3.1 Merged with make long
+-------------------------
+
+The table below gives, for each unit, the share of lines and of branches hit by the runs of ``make test`` alone and by those runs merged with the runs of ``make long``. The ``make test`` runs are those of the CI run of commit 3a1d593, the RTL of this version (250 coverage files). The ``make long`` runs were made with ``JJ_COVERAGE=1 make long`` on commit 4b6bd6c (82 coverage files), whose RTL differs from that of 3a1d593 only in the tap of the deskew delay line, which moves the lines of ``jj_lane_deskew.sv`` below it. Their entries for that file were therefore removed from a copy of the long files before the merge, so the deskew counts the runs of ``make test`` alone. Both columns were written by ``make coverage``, with ``COVERAGE_RUNS=test`` and ``COVERAGE_RUNS=test,long``.
+
+======================  ============  ============  ============  ============
+Unit                    Lines, test   Lines, both   Branches,     Branches,
+                                                    test          both
+======================  ============  ============  ============  ============
+TX slot packer          100.0%        100.0%        100.0%        100.0%
+Credit manager          100.0%        100.0%        100.0%        100.0%
+Flit builder            100.0%        100.0%        100.0%        100.0%
+Message scheduler       100.0%        100.0%        100.0%        100.0%
+Replay and retry        100.0%        100.0%        100.0%        100.0%
+Lane transmit           100.0%        100.0%        100.0%        100.0%
+Lane receive            100.0%        100.0%        97.7%         97.7%
+FEC decoder             100.0%        100.0%        100.0%        100.0%
+RX checker              100.0%        100.0%        97.5%         97.5%
+Reorder buffer          100.0%        100.0%        100.0%        100.0%
+Power and link manager  99.6%         99.6%         98.5%         98.5%
+Registers and counters  100.0%        100.0%        99.2%         99.2%
+Top level               100.0%        100.0%        100.0%        100.0%
+Common                  98.4%         98.4%         100.0%        100.0%
+Whole design            99.8%         99.8%         99.1%         99.1%
+======================  ============  ============  ============  ============
+
+The long runs add no line, branch or functional bin to those of ``make test``. The merge leaves the same 10 uncovered items, 3 of them unreachable by design, and 87 of the 89 functional bins hit. The long runs alone hit 82 of the bins and leave 71 uncovered items, because they run only the top level. Two of the long runs failed in that run (section 4 of the README of this version), and their coverage files are counted.
+
 4 Uncovered lines and branches
 ==============================
 

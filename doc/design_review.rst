@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. Row Y2 was found by a long run of the request cluster test, and there the link model was wrong and the RTL was kept. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. Row Y2 was found by a long run of the request cluster test, and there the link model was wrong and the RTL was kept. Row Y3 was found by a gate-level run of a layout part. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -348,6 +348,14 @@ Y2   End a widens from x8 to x16. The returning      Low       The RTL follows s
      model reported it as a first WIDTH_REQ sent               flits after its disable. A request whose      test_hunt_request_cluster_retry_first.
      before lane 8 had trained, because its lane               lanes had not trained still fails.
      marks were cleared at the disable.
+Y3   A lane of the x4 build is deskewed by 5 to 8    Medium    The RTL alone changes. The slot is an         Mixed gate-level run of the routed
+     words. The deskew tap took the slot from a                unsigned variable, and the elaboration no     jj_lane_rx_deskew on test_jj_lane_rx[4]
+     size cast of the signed delay, which stays                longer holds an unknown select in the         (make gls-jj_lane_rx_deskew), which failed 9
+     signed, so the elaboration for synthesis read             deskew. Found by the gate-level run of the    of 13 tests on flit data with the old tap.
+     the slots 4 to 7 as negative indices and gave             routed deskew part.                           The RTL tests of lane receive do not see it.
+     an unknown word, which the flow then dropped
+     with the slots. Verilator read them as
+     intended, so no RTL run showed it.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review

@@ -83,8 +83,8 @@ The figures below were measured by the make target named in each row, each on th
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, the RTL of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 13 of 29 units and parts pass, 10 of them on the RTL of this version: jj_replay_buf at commit 9f8a075 with its macros in columns (16,656 cells with 8 macros, WC setup 28.9 ps and hold 58.7 ps, BC setup 591.7 ps and hold 21.4 ps, no DRC violation), jj_power_mgr, jj_reorder_control, jj_flit_builder_crc and jj_rx_check_seq at 9d396c1, and jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync at 2503210. jj_rs_enc (9e4fd29), jj_lane_tx_stripe (005bf0e) and jj_regs (a284d5f) passed on earlier RTL. jj_fec_dec, jj_rx_unpack, jj_lane_rx and 13 parts are not laid out on this RTL (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
-| Line and branch coverage of every unit, `make test` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the run of `.ci/run` on commit 832de23 | `make coverage` |
-| Functional bins, `make test` | every bin hit or listed with its reason | 87 of 89 hit, the two misses unreachable by design (Juja-DLL Coverage, section 5), in the same run | `make coverage` |
+| Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the CI run of commit 3a1d593. Merged with the 82 runs of `make long` on commit 4b6bd6c, every unit has the same figures (Juja-DLL Coverage, section 3.1) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
+| Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit 4b6bd6c, with the RTL of this version, `JJ_COVERAGE=1 make long JOBS=2` passed 71 of its 73 tests in 30 minutes at their default seeds. `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` failed on the link model's rule for the first WIDTH_REQ of a widening, because the model dropped the marks of a returning lane at its disable, where the request had been handed to the header stamp before a retrain dropped the change (Juja-DLL Design Review, row Y2). With the model corrected, `test_hunt_request_cluster_retry_first` passes, and `test_hunt_request_cluster_long[16]` fails later in the same run (section 4) | `make long` |
 | Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 165 rows, 136 of them live: 126 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M155 to M166, drawn on the RTL lines changed since commit 7ff3b0e, were run on commit 4471c80. M157 and M165, which survived that run, were run again on commit 0579584, whose RTL is that of commit 4471c80, and are killed by a new power manager unit test and by the flit builder unit test. The rows drawn or moved in this version were each run alone with `scripts/mutants.py`. In the CI run of commit 832de23 the `make mutants` stage reported M10 as surviving, because lines added above it had moved it closer to another line of the same text. Its row now gives its line again, and `scripts/mutants.py run M10` kills it. That stage had not ended when these figures were written | `make mutants` |
@@ -122,7 +122,7 @@ The items below are open in this version. Each has its reason.
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, whose end a waits for a far end that cannot align, lowers TRAIN_TIMEOUT to 8,192 for that reason. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (Juja-DLL Interface Specification, section 8.3). `width_grants_lost` covers this. |
-| Coverage | The coverage figures of section 3 come from `make test` alone, in the CI run of commit 832de23, and the tables of the Juja-DLL Coverage from the CI run of commit f7f6ec3, before the RTL changes of this version. The merge with `make long` has not been run on this version, because the machine was given to layout runs, the full-size synthesis and the whole-block netlist. A run of `make test` and `make long` with coverage on commit ae62f66 was stopped after 24 of the 255 tests of `make test` had passed, before any unit test and before `make long`, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL, so it gives no figure (Juja-DLL Coverage, section 6). The three reasons that matched no uncovered item are removed. The training and health timers now saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached, and the DEPTH 128 arm of `own_depth` in the power manager is taken by the 8-128-64-3 build of `make test`. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
+| Coverage | The coverage figures of section 3 come from `make test` in the CI run of commit 3a1d593 and from its merge with `make long` on commit 4b6bd6c, whose RTL differs only in the deskew tap. The entries of `jj_lane_deskew.sv` were removed from a copy of the long files before the merge, because the fix moved the lines of that file, so its figures are those of `make test` alone (Juja-DLL Coverage, section 3.1). The tables of sections 3 to 5 of the Juja-DLL Coverage are still those of the CI run of commit f7f6ec3. The training and health timers saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
