@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 9d396c1, whose later commits change the testbench, the layout and gate-level scripts and the documents only. Every feature of section 1 is in the RTL and tested at the top level. On that RTL, `make synth` meets setup and hold at 16-256-4 with its RAM macros at both corners, and `make test` (264 tests), `make coverage` and `make formal` pass in the CI run named in section 4, whose `make mutants` stage had not ended when this version was cut. `make synth SYNTH_BUILD=4-64-4` misses setup by 11.8 ps at the slow corner on one input path of the whole block (section 4). `make measure` was run on commit 4471c80, whose RTL differs from that of commit 9d396c1 in one change of the power manager, and meets every target at 16-256-4. Coverage of `make test` merged with `make long` has not been run on this version. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link, but the synthesized lane receive gives wrong words on a lane deskewed by 5 to 8 words (section 4, Deskew delay line in synthesis).
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 3a1d593, which differs from that of commit 9d396c1 in the keep of the power manager's transmit width arm, proved equal to the old expression (Juja-DLL Synthesis and Timing, section 5.5), and in the tap of the deskew delay line, which synthesis read wrongly for delays of 5 to 8 words (Juja-DLL Design Review, row Y3). Every feature of section 1 is in the RTL and tested at the top level. On that RTL `make test` (268 tests), `make coverage` and `make formal` pass in the CI run named in section 4, and coverage merged with `make long` is given below. `make synth` meets setup and hold at both corners at 16-256-4 on commit 9d396c1 and at 4-64-4 on commit 93f8428, before the deskew change, which was not synthesized again for the whole block. `make gls-top` passed on the netlist of commit 9d396c1, before both changes. `make measure` was run on commit 4471c80 and meets every target at 16-256-4. `make long` passed 71 of its 73 tests on commit 4b6bd6c. With the link model corrected one of the two failing runs passes, and the other is listed in section 4. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link, apart from the long request cluster run, in which broken flits go out on a link that is going down and whose cause has not been decided. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the run of `.ci/run` named in the CI time row of section 4. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -78,11 +78,11 @@ The figures below were measured by the make target named in each row, each on th
 | Wake time, from a beat offered in SLEEP to its flit on the wire | no target | 202.6 cycles mean, 254 cycles max over 7 wakes (means of own lanes enabled 12.3, far lanes up 18 with a PHY lock time of 0 in the channel model, realignment 167, last training word to the flit 5.3) | `make measure` |
 | TX stream stall in a width change, full load, every single step and direct jump of the build, LANES 8 and LANES 4 | at most 48 cycles | 17 cycles at LANES 8 and at LANES 4 (x2 to x4 in both), against 16 cycles at steady x2 | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | TX latency at LANES 8 and LANES 4, no gap pending, at the widest width, at the width below after a narrowing and back after a widening | at most 12 cycles, as at x16 | missed below x8: 12 cycles at x8, 14 cycles at x4 after a narrowing and 12 cycles at x8 after a widening (LANES 8), 14 cycles at x4, 18 cycles at x2 after a narrowing and 14 cycles at x4 after a widening (LANES 4), RX latency 13 cycles in every case | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
-| RX latency, same runs | no limit below x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
-| Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, the RTL of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
-| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
-| Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, the RTL of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
-| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | 13 of 29 units and parts pass, 10 of them on the RTL of this version: jj_replay_buf at commit 9f8a075 with its macros in columns (16,656 cells with 8 macros, WC setup 28.9 ps and hold 58.7 ps, BC setup 591.7 ps and hold 21.4 ps, no DRC violation), jj_power_mgr, jj_reorder_control, jj_flit_builder_crc and jj_rx_check_seq at 9d396c1, and jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync at 2503210. jj_rs_enc (9e4fd29), jj_lane_tx_stripe (005bf0e) and jj_regs (a284d5f) passed on earlier RTL. jj_fec_dec, jj_rx_unpack, jj_lane_rx and 13 parts are not laid out on this RTL (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
+| RX latency, same runs | at most 16 cycles, as at x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
+| Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, whose RTL differs from that of this version in the two changes named above, which were not synthesized at this build (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
+| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version apart from the deskew tap: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
+| Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, before the two RTL changes of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 17 of the 30 units and parts pass on the RTL of this version. This session added jj_fec_dec (98d14d9, 24,598 cells, WC setup 157.8 ps and hold 53.1 ps, BC setup 776.1 ps and hold 30.3 ps), jj_rx_unpack (93f8428, 39,346 cells, WC 63.6 and 53.1 ps, BC 597.8 and 36.4 ps), jj_power_mgr and jj_regs (93f8428), jj_reorder_slice_0 (4471c80), jj_tx_slot_fifo_low (867b40d), with jj_reorder_slice_1 and jj_tx_slot_fifo_high taking the rows of their twins. They join jj_replay_buf (9f8a075, 8 macros in columns), jj_reorder_control, jj_flit_builder_crc and jj_rx_check_seq (9d396c1), and jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync (2503210). jj_rs_enc (9e4fd29), jj_lane_tx_stripe (005bf0e) and jj_lane_rx_deskew (6a8cccc, before the deskew fix) passed on earlier RTL. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_write, jj_tx_packer_read, jj_flit_builder_low, jj_flit_builder_high, jj_rx_check_low, jj_rx_check_high and jj_lane_fifo have not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the CI run of commit 3a1d593. Merged with the 82 runs of `make long` on commit 4b6bd6c, every unit has the same figures (Juja-DLL Coverage, section 3.1) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
@@ -107,7 +107,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit now stand in two columns with a routing channel on their pin edges, and `jj_replay_buf`, which missed in three earlier attempts with 23,911 overflowed global-routing resources, passes on its first run with the columns (no overflow, 9.3% usage). Its 1,920 macro data pins, fed straight from its ports, needed 7,518 hold buffers, so the flow's repair may now add buffers up to 100% of the instances. Ten units and parts pass on the RTL of this version, and `jj_rs_enc`, `jj_lane_tx_stripe` and `jj_regs` passed on earlier RTL and have to run again. `jj_fec_dec` was run at commit 052e2b8 and stopped in detailed routing, before its time limit would have ended it, with an estimated worst setup slack of -10.3 ps after global routing, the same as the stopped run of commit 005bf0e. The syndrome stage of the FEC decoder no longer takes the clean-null compare as a load enable, which raises its setup slack in `make synth` at 16-256-4 from 90.6 ps to 383.8 ps, and the unit has not been laid out on that RTL. No run is counted as an attempt at the unit. `jj_rx_unpack`, `jj_lane_rx` and 13 parts have not been run on this RTL. jj_tx_packer, jj_flit_builder, jj_rx_check, jj_lane_tx and jj_reorder_buf are now laid out in 18 parts cut from the elaborated block, each below 30,000 cells in the flow's synthesis, apart from `jj_tx_packer_write` (31,577) and `jj_tx_packer_read` (32,024). The layout of the reorder halves with their macros has not been tried. `make gls` passed on the routed jj_replay_buf, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync, each on its unit testbench at the commit of its layout. On the routed jj_power_mgr of commit 9d396c1 it fails 2 of its 43 unit tests, `wants_dropped_at_once` and `idle_request_in_training`, which read the internal signal `want` of the power manager, a name the routed netlist does not keep, and the other 41 pass. These two tests do not yet skip that read in a gate-level run, as the replay buffer testbench now does for its bank sleep. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
+| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. This session's runs passed every unit and part they finished, among them `jj_fec_dec` on the RTL whose syndrome stage no longer takes the clean-null compare as a load enable, and `jj_rx_unpack`, both after earlier runs that were stopped. Lane receive is now laid out as its deskew and the rest. Detailed routing needs about 0.4 GB per thousand cells, up to 14.6 GB for a reorder half with its macros, and three runs on a machine of 24 GB were stopped by the kernel or by hand for memory: `jj_lane_tx_stripe`, `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps). None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Seven parts have not been laid out, and `jj_rs_enc`, `jj_lane_tx_stripe` and `jj_lane_rx_deskew` passed on earlier RTL only. A run of `jj_lane_rx_deskew` with the fixed tap was stopped in detailed routing, because it could not end within the session. `make gls` passed on the routed jj_fec_dec, jj_rx_unpack, jj_power_mgr and jj_regs of this session, on the mixed run of jj_reorder_slice_0, and earlier on jj_replay_buf, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9d396c1 the block misses it by 1.6 ps on the 1,920 data pins of the replay macros, which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 9d396c1 no macro pin misses hold, with 7.8 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 9d396c1, the RTL of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 23.0 ps on a path that ends at the sleep register of a replay bank, where the run of commit ae62f66 traced it from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again in this run. The reorder buffer, cut into halves and queue slices in this version, meets setup with 18.5 ps at SS timed alone, where it had 65.9 ps, and its worst path was not traced. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
@@ -128,7 +128,7 @@ The items below are open in this version. Each has its reason.
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The whole flit builder and RX checker did not finish in 20 minutes, so each was checked in two parts at 4-64-4 (`syn/equiv/run.sh`). The CRC pipe of each unit was proved equal to the flat pipe before the cut, and each unit with its pipe cut out was proved equal to the unit before the cut, in at most 23 minutes per check. These checks model the clock gate as a latch and an AND, so they also prove that the nine gates of a sliced pipe load its registers as its three gates did before. The units were not checked in one piece, and the reorder buffer at 1,920 bits rests on its unit tests and proofs. |
 | Gate-level macro model | The replay buffer offers a payload on the read port of an idle bank, which it keeps awake until the take, so it relies on the RAM macro holding its read data while not enabled. The RAM wrapper's RTL model holds it, while the platform's behavioural model of `fakeram7_64x256` gives unknown data on a cycle without `ce_in`. `make gls` now models the hold. With the platform's behaviour the routed jj_replay_buf fails every one of its 8 unit tests on a payload compare, and with the hold it passes them all. No datasheet of the macro states either behaviour. |
-| Deskew delay line in synthesis | The tap of the deskew delay line in lane receive reads `line[LINE_SLOT_BITS'(delay[lane]-1)]`. The size cast keeps the sign of `delay_t`, so slang takes the delays 5 to 8 as negative indices outside the line, and the synthesized netlist keeps only slots 0 to 3 of each lane, while Verilator reads slots 4 to 7. A lane deskewed by 5 to 8 words therefore gives a wrong word in every netlist of this RTL, which the RTL runs in Verilator do not show. The routed `jj_lane_rx_deskew` of commit 6a8cccc fails all 13 tests of `test_jj_lane_rx[4]` in its mixed run, because the testbench reads `hold` and `delay` inside the deskew. With those reads skipped in a scratch copy it still fails 9 of them on flit data (Juja-DLL Synthesis and Timing, section 10). The RTL has not been changed. |
+| Netlists before the deskew fix | Until commit 3a1d593 the tap of the deskew delay line took its slot from a size cast of the signed delay, which stays signed, so the elaboration for synthesis read the delays 5 to 8 as negative indices and selected an unknown word, while Verilator read them as intended. The routed `jj_lane_rx_deskew` of commit 6a8cccc kept only slots 0 to 3 of each lane's line and failed 9 of the 13 tests of `test_jj_lane_rx[4]` on flit data in its mixed gate-level run (Juja-DLL Design Review, row Y3). The slot is now an unsigned variable, and the elaboration of the deskew holds no unknown select. The whole-block figures of `make synth` and the netlist of `make gls-top` were made before the fix and were not made again. No RTL test can see such a difference, and only a gate-level run of the deskew shows it. |
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because the Interface Specification states the limits at x16 only, and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
