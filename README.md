@@ -87,7 +87,7 @@ The figures below were measured by the make target named in each row, each on th
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit 4b6bd6c, with the RTL of this version, `JJ_COVERAGE=1 make long JOBS=2` passed 71 of its 73 tests in 30 minutes at their default seeds. `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` failed on the link model's rule for the first WIDTH_REQ of a widening, because the model dropped the marks of a returning lane at its disable, where the request had been handed to the header stamp before a retrain dropped the change (Juja-DLL Design Review, row Y2). With the model corrected, `test_hunt_request_cluster_retry_first` passes, and `test_hunt_request_cluster_long[16]` fails later in the same run (section 4) | `make long` |
-| Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 165 rows, 136 of them live: 126 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M155 to M166, drawn on the RTL lines changed since commit 7ff3b0e, were run on commit 4471c80. M157 and M165, which survived that run, were run again on commit 0579584, whose RTL is that of commit 4471c80, and are killed by a new power manager unit test and by the flit builder unit test. The rows drawn or moved in this version were each run alone with `scripts/mutants.py`. In the CI run of commit 832de23 the `make mutants` stage reported M10 as surviving, because lines added above it had moved it closer to another line of the same text. Its row now gives its line again, and `scripts/mutants.py run M10` kills it. That stage had not ended when these figures were written | `make mutants` |
+| Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 165 rows, 136 of them live: 126 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M155 to M166, drawn on the RTL lines changed since commit 7ff3b0e, were run on commit 4471c80. M157 and M165, which survived that run, were run again on commit 0579584, whose RTL is that of commit 4471c80, and are killed by a new power manager unit test and by the flit builder unit test. The rows drawn or moved in this version were each run alone with `scripts/mutants.py`. In the CI run of commit 3a1d593, the RTL of this version, `make mutants` ran every live row with the same result: 126 killed, 9 proved and M160 surviving, in 1,546 s | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -132,4 +132,4 @@ The items below are open in this version. Each has its reason.
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because the Interface Specification states the limits at x16 only, and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
-| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. `.ci/run` on a clean clone of commit 832de23 (the RTL of this version), with CI=true and an empty HOME, on a machine shared with a layout run of 2 threads, passed lint, elab, test (264 passed, 39 minutes in pytest), coverage and formal in about 48 minutes. Its mutants stage (124 live rows and 9 proofs, about 48 minutes in the previous landing's CI) was still running when this version was cut, so its result is not given here. An earlier run of the same checks, on the commit before, failed `test_deskew_spread` (row on the health timer) and was stopped. |
+| CI time | The CI of a landing aims at under 45 minutes on this machine. `.ci/run` on a clean clone of commit 3a1d593, the RTL of this version, with CI=true, no standard input and an empty HOME, passed every stage (lint, elab, `make test` with 268 tests in 16 minutes, coverage, `make formal` with 22 runs in 110 s, and `make mutants` with 136 live rows in 1,546 s: 126 killed, 9 proved, M160 surviving as listed) in about 45 minutes, on a machine shared with a layout run for its first 43 minutes. `.ci/run` on a clean clone of commit a4b1f78, on an idle 8-core machine with an empty HOME, passed in 35 minutes. |
