@@ -77,16 +77,14 @@ if [[ $mode == run && -n $first ]]; then
   python3 - "$unit" "$first" "$out" "$dir/$first" <<'PYTHON'
 import re, sys
 from pathlib import Path
+sys.path.insert(0, "syn/pnr")
+from part import read_parts
 unit, first, out, first_out = sys.argv[1], sys.argv[2], Path(sys.argv[3]), Path(sys.argv[4])
-parts = {}
-for line in Path("syn/pnr/parts").read_text().splitlines():
-    words = line.split()
-    if words and not words[0].startswith("#"):
-        parts[words[0]] = [name.replace("/", ".") for name in words[2:]]
+parts = read_parts()
 def statements(part, folder):
     text = (folder / "part" / "part.v").read_text()
     text = re.sub(r"^/\*.*?\*/\n", "", text, flags=re.S | re.M)
-    for name in [part] + parts[part]:
+    for name in [part] + [name.replace("/", ".") for name in parts[part][1]]:
         text = text.replace(name, "PART")
     return sorted(text.splitlines())
 row = first_out / "row"

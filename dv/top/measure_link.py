@@ -67,10 +67,7 @@ def main():
     long_trip = results / f"errors-{LONG_DELAY}.json"
     if latency.exists():
         value = json.loads(latency.read_text())
-        rows.append(("TX latency, x16, no gap pending", f"{value['tx_latency_max']} cycles",
-                     f"at most {value['tx_limit']}", value["tx_latency_max"] <= value["tx_limit"]))
-        rows.append(("RX latency, x16, no gap pending", f"{value['rx_latency_max']} cycles",
-                     f"at most {value['rx_limit']}", value["rx_latency_max"] <= value["rx_limit"]))
+        rows += latency_rows("x16, no gap pending", value, value)
     if goodput.exists():
         value = json.loads(goodput.read_text())
         rows.append(("Error-free goodput, x16, 64 B to 4 KiB", f"{100 * value['fraction_of_ceiling']:.2f}% of 240/256",
@@ -106,6 +103,7 @@ def main():
 # ============================================================================
 
 ROW_COUNT = 3 + 3 + 1 + 4 + 2
+NARROW_ROW_COUNT = 1 + 2 + 4
 NARROW_RUNS = ("measure_latency", "measure_width_stall", "measure_width_latency")
 
 
@@ -125,10 +123,7 @@ def width_rows(results):
     if latency.exists():
         value = json.loads(latency.read_text())
         for row in value["rows"]:
-            rows.append((f"TX latency, x{row['width']} after {row['change']}", f"{row['tx_latency_max']} cycles",
-                         f"at most {value['tx_limit']}", row["tx_latency_max"] <= value["tx_limit"]))
-            rows.append((f"RX latency, x{row['width']} after {row['change']}", f"{row['rx_latency_max']} cycles",
-                         f"at most {value['rx_limit']}", row["rx_latency_max"] <= value["rx_limit"]))
+            rows += latency_rows(f"x{row['width']} after {row['change']}", row, value)
     power = results / "power.json"
     if power.exists():
         value = json.loads(power.read_text())
@@ -192,7 +187,7 @@ def narrow_report(lanes, results, failed):
             rows += latency_rows(f"x{row['width']} after {row['change']}", row, value)
 
     print_table(rows, [], failed)
-    return 0 if len(rows) == 7 and all(row[3] for row in rows) and not failed else 1
+    return 0 if len(rows) == NARROW_ROW_COUNT and all(row[3] for row in rows) and not failed else 1
 
 
 def latency_rows(name, figure, limits):
