@@ -24,6 +24,7 @@ interface jj_train_if #(
   logic                              health_hit;
   logic                              crc_hit;
   logic                              ts_in_flits;
+  logic                              peer_unaligned;
 
   modport ctl(
       output peer_framed,
@@ -37,7 +38,8 @@ interface jj_train_if #(
       output train_timeout_hit,
       output health_hit,
       output crc_hit,
-      output ts_in_flits
+      output ts_in_flits,
+      output peer_unaligned
   );
   modport pm(
       input peer_framed,
@@ -51,6 +53,7 @@ interface jj_train_if #(
       input train_timeout_hit,
       input health_hit,
       input crc_hit,
-      input ts_in_flits
+      input ts_in_flits,
+      input peer_unaligned
   );
 endinterface

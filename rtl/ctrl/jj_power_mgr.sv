@@ -225,7 +225,7 @@ module jj_power_mgr
   assign ts_in_flits  = train.ts_in_flits;
 
   assign own_trigger  = linked && (retrain_req || train.health_hit || train.crc_hit || lane_lost);
-  assign peer_trigger = linked && (retrain_rx || ts_in_flits);
+  assign peer_trigger = linked && (retrain_rx || ts_in_flits || train.peer_unaligned);
   assign own_retrain  = !ctl.countdown && (own_trigger || own_held);
   assign peer_retrain = !ctl.countdown && (peer_trigger || peer_held);
   assign peer_joined  = state == STATE_RETRAIN && !training && (retrain_rx || ts_in_flits);

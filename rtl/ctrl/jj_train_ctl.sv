@@ -69,6 +69,7 @@ module jj_train_ctl
   logic                              peer_live;
   logic                              peer_ts;
   logic                              peer_aligned;
+  logic                              peer_unaligned;
   logic                              aligned_mark;
   logic                              peer_framed;
   logic                              peer_flits;
@@ -90,6 +91,8 @@ module jj_train_ctl
   logic                              own_aligned;
   logic                              train_ready;
   logic                              count_ready;
+  logic                              peer_mark;
+  logic                              mark_fall;
   logic                              peer_fresh;
   logic                              final_sequence;
   logic        [     COUNT_BITS-1:0] last_sequence;
@@ -110,11 +113,18 @@ module jj_train_ctl
   assign peer_fresh = (training ? own_live : trained_live) && rx_ts_valid && !rx_ts_live &&
       !peer_flits;
 
-  // Short wake run
-  // The two receivers align at different times after SLEEP, so a wake counts
-  // its short run only once the far end's ALIGNED mark has arrived as well.
-  // The later receiver is then aligned before either end stops training.
-  assign count_ready = train_ready && (!waking || peer_aligned);
+  // Far ALIGNED mark
+  // Only lane 0 gives the mark. Returning lanes of a far widening carry
+  // ALIGNED = 0 beside the far flits and would stop the count of an end
+  // that still trains.
+  assign peer_mark = rx_ts_valid && rx_ts_lanes[0];
+
+  // A mark that falls while this end waits for the far first flit shows a
+  // far receiver that lost its lanes after this end completed. Those lanes
+  // realign only on training words, so the end trains again.
+  assign mark_fall = linked && !peer_flits && peer_aligned && peer_mark && !rx_ts_aligned;
+
+  assign count_ready = train_ready && peer_aligned;
   assign last_sequence = waking ? COUNT_BITS'(WAKE_SEQUENCES - 1) : COUNT_BITS'(TRAIN_SEQUENCES - 1);
   assign final_sequence = training && count_ready && sequence_whole && sequences >= last_sequence;
 
@@ -129,18 +139,20 @@ module jj_train_ctl
   // retrain trigger.
   always_ff @(posedge clk) begin
     if (rst || start_training) begin
-      peer_ts      <= 1'b0;
-      peer_aligned <= 1'b0;
-      aligned_mark <= 1'b0;
-      peer_framed  <= 1'b0;
-      peer_flits   <= 1'b0;
-      sequences    <= '0;
+      peer_ts        <= 1'b0;
+      peer_aligned   <= 1'b0;
+      peer_unaligned <= 1'b0;
+      aligned_mark   <= 1'b0;
+      peer_framed    <= 1'b0;
+      peer_flits     <= 1'b0;
+      sequences      <= '0;
     end else begin
+      peer_unaligned <= mark_fall;
       if (training && rx_ts_valid) begin
         peer_ts <= 1'b1;
       end
-      if (training && rx_ts_valid && rx_ts_aligned) begin
-        peer_aligned <= 1'b1;
+      if ((training || linked) && peer_mark) begin
+        peer_aligned <= rx_ts_aligned;
       end
       aligned_mark <= training && own_aligned;
       if (peer_ts && rx_ts_framed) begin
@@ -296,6 +308,7 @@ module jj_train_ctl
   assign train.ts_in_flits       = ts_in_flits;
   assign train.aligned_mark      = aligned_mark;
   assign train.peer_fresh        = peer_fresh;
+  assign train.peer_unaligned    = peer_unaligned;
   assign train.final_sequence    = final_sequence;
   assign train.train_timeout_hit = train_timeout_hit;
   assign train.health_hit        = health_hit;

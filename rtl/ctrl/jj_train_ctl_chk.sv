@@ -10,6 +10,8 @@ module jj_train_ctl_chk (
     input logic        health_run,
     input logic        peer_valid,
     input logic        peer_ts,
+    input logic        peer_aligned,
+    input logic        peer_unaligned,
     input logic        peer_framed,
     input logic        peer_flits,
     input logic [ 6:0] sequences,
@@ -59,6 +61,15 @@ module jj_train_ctl_chk (
   sequences_clear_outside_training :
   assert property (disable iff (!reset_seen || rst || !armed_q) !training |=> sequences == '0);
 
+  // Counted only while the far ALIGNED mark is 1
+  sequences_need_far_mark :
+  assert property (disable iff (!reset_seen || rst || !armed_q) !peer_aligned |=> sequences == '0);
+
+  unaligned_only_before_first_flit :
+  assert property (disable iff (!reset_seen || rst || !armed_q) peer_unaligned |-> $past(
+      linked && !peer_flits
+  ));
+
   // Only training and the wait for the far first flit are timed
   train_timer_idle :
   assert property (disable iff (!reset_seen || rst || !armed_q) !training && (!linked || peer_flits) |=> train_timer == '0);
@@ -88,20 +99,22 @@ module jj_train_ctl_chk (
 endmodule
 
 bind jj_train_ctl jj_train_ctl_chk u_jj_train_ctl_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .training     (training),
-    .linked       (linked),
-    .health_run   (health_run),
-    .peer_valid   (peer.valid),
-    .peer_ts      (peer_ts),
-    .peer_framed  (peer_framed),
-    .peer_flits   (peer_flits),
-    .sequences    (sequences),
-    .train_timer  (train_timer),
-    .health_timer (health_timer),
-    .crc_fail     (crc_fail),
-    .crc_count    (crc_count),
-    .crc_threshold(crc_threshold),
-    .crc_over     (crc_over)
+    .clk           (clk),
+    .rst           (rst),
+    .training      (training),
+    .linked        (linked),
+    .health_run    (health_run),
+    .peer_valid    (peer.valid),
+    .peer_ts       (peer_ts),
+    .peer_aligned  (peer_aligned),
+    .peer_unaligned(peer_unaligned),
+    .peer_framed   (peer_framed),
+    .peer_flits    (peer_flits),
+    .sequences     (sequences),
+    .train_timer   (train_timer),
+    .health_timer  (health_timer),
+    .crc_fail      (crc_fail),
+    .crc_count     (crc_count),
+    .crc_threshold (crc_threshold),
+    .crc_over      (crc_over)
 );

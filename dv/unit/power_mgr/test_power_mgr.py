@@ -76,6 +76,7 @@ class Peer:
         self.rng = rng
         self.width = width
         self.depth = depth
+        self.extra = 0
         self.reset()
 
     def reset(self, live=0):
@@ -109,18 +110,20 @@ class Peer:
         if train:
             self.dut_ts_cycles += 1
             self.dut_live = int(dut.tx_live.value)
-            self.dut_mark |= bool(int(dut.tx_aligned.value))
+            mark = bool(int(dut.tx_aligned.value))
+            # A DUT mark that falls while the far end waits for the DUT's
+            # first flit sends the far end back to training
+            if self.dut_tail and self.dut_mark and not mark:
+                self.train_again()
+            self.dut_mark = mark
         if not self.sending_training():
             self.aligned = False
             return
         self.train_cycles += 1
         self.aligned = self.dut_ts_cycles >= self.align_cycles
-        # A wake counts its short run once the DUT's ALIGNED mark is seen
-        ready = self.aligned and self.dut_live == self.live
-        needed = TRAIN_SEQUENCES
-        if self.wake:
-            ready = ready and self.dut_mark
-            needed = WAKE_SEQUENCES
+        # Counted while the DUT's latest ALIGNED mark is 1
+        ready = self.aligned and self.dut_live == self.live and self.dut_mark
+        needed = (WAKE_SEQUENCES if self.wake else TRAIN_SEQUENCES) + self.extra
         if ready:
             if strobe:
                 self.word += 1
@@ -137,6 +140,25 @@ class Peer:
     def mark(self):
         """ALIGNED field of the far training words."""
         return int(self.aligned)
+
+    def train_again(self):
+        """Back to training on a DUT mark that fell. After TRAIN the far retrain
+        meets DUT words with LIVE = 0 and becomes a new TRAIN."""
+        if self.live:
+            self.state = "retrain"
+        else:
+            self.state = "train"
+        self.wake = False
+        self.dut_tail = False
+        self.sequences = 0
+        self.train_cycles = 0
+        self.dut_ts_cycles = max(self.dut_ts_cycles, self.align_cycles)
+
+    def lose_alignment(self):
+        """The far receiver loses its lanes, which realign only on further
+        DUT training words."""
+        self.dut_ts_cycles = 0
+        self.aligned = False
 
     def dut_starts_training(self):
         """Training words from the DUT in place of flits start a far retrain."""
@@ -539,7 +561,7 @@ async def far_train_tail_in_init(dut):
     LIVE = 0 training goes on, and takes no link-down on it."""
     bench = PowerBench(dut, 14)
     peer = Peer(bench.rng, 2)
-    peer.align_cycles = ALIGN_CYCLES + 300
+    peer.extra = 30
     await bench.start(peer, 2, health_timeout=0)
     await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
     tail = 0
@@ -554,23 +576,31 @@ async def far_train_tail_in_init(dut):
 
 @cocotb.test()
 async def far_silent_in_init(dut):
-    """An end that completes TRAIN while the far receiver never aligns waits
-    in INIT for at most TRAIN_TIMEOUT, with the health timer off. It then
-    trains again from fresh state, raises TRAIN_TIMEOUT and takes no
-    link-down, and the link comes up once the far receiver aligns."""
+    """A far receiver that never aligns keeps the end in TRAIN, restarted by
+    its training timeouts. An end that completes TRAIN while the far end
+    trains on waits in INIT for at most TRAIN_TIMEOUT, with the health timer
+    off. It then trains again from fresh state, raises TRAIN_TIMEOUT and
+    takes no link-down, and the link comes up once the far end completes."""
     bench = PowerBench(dut, 15)
     peer = Peer(bench.rng, 2)
     peer.align_cycles = 10**9
     await bench.start(peer, 2, train_timeout=3000, health_timeout=0)
+    for _ in range(7000):
+        await bench.step()
+        assert bench.state() == TRAIN, "TRAIN completed without the far ALIGNED mark"
+    assert bench.events["train_timeout"] == 2
+
+    peer.align_cycles = ALIGN_CYCLES
+    peer.extra = 10**9
     await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
     await bench.run_until(lambda: bench.state() != INIT, 3000 + 10, "end of the INIT wait")
     assert bench.state() == TRAIN and int(dut.tx_live.value) == 0
-    assert bench.events["train_timeout"] == 1
+    assert bench.events["train_timeout"] == 3
     assert bench.events["link_down"] == 0 and bench.events["retrain"] == 0
 
-    peer.align_cycles = ALIGN_CYCLES
+    peer.extra = 0
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
-    assert bench.events["train_timeout"] == 1 and bench.events["link_down"] == 0
+    assert bench.events["train_timeout"] == 3 and bench.events["link_down"] == 0
     assert bench.events["link_up"] == 1
 
 
@@ -584,8 +614,8 @@ async def far_fresh_after_live_training(dut):
     await bench.start(peer, 2, health_timeout=0)
     await bring_up(bench, 2, 2, 2)
 
-    # The far receiver never aligns, so only this end completes
-    peer.align_cycles = 10**9
+    # The far end trains on, so only this end completes
+    peer.extra = 10**9
     await pulse(bench, retrain_req=1)
     await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
@@ -597,6 +627,7 @@ async def far_fresh_after_live_training(dut):
     assert bench.events["link_down"] == 0 and bench.events["retrain"] == 1
 
     # The far end gives up and trains from fresh state
+    peer.extra = 0
     peer.reset(live=0)
     await bench.run_until(lambda: bench.events["link_down"] == 1, 100, "link-down")
     assert bench.state() == TRAIN and bench.events["retrain"] == 1
@@ -611,7 +642,7 @@ async def far_tail_after_enable(bench):
     downs = bench.events["link_down"]
     ups = bench.events["link_up"]
     peer.reset(live=0)
-    peer.align_cycles = ALIGN_CYCLES + 300
+    peer.extra = 30
     dut.link_en.value = 1
     await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
     tail = 0
@@ -622,7 +653,7 @@ async def far_tail_after_enable(bench):
     assert tail > 100
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
     assert bench.events["link_down"] == downs and bench.events["link_up"] == ups + 1
-    peer.align_cycles = ALIGN_CYCLES
+    peer.extra = 0
 
 
 @cocotb.test()
@@ -635,8 +666,8 @@ async def first_flit_wait_in_active(dut):
     await bench.start(peer, 2, train_timeout=3000, health_timeout=1)
     await bring_up(bench, 2, 2, 2)
 
-    # The far receiver never aligns, so only this end completes
-    peer.align_cycles = 10**9
+    # The far end trains on, so only this end completes
+    peer.extra = 10**9
     await pulse(bench, retrain_req=1)
     await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
@@ -682,11 +713,12 @@ async def far_tail_after_disable(dut):
     await far_tail_after_enable(bench)
 
     # A far fresh training after a live training still takes the link down
-    peer.align_cycles = 10**9
+    peer.extra = 10**9
     await pulse(bench, retrain_req=1)
     await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
     assert peer.state == "retrain"
+    peer.extra = 0
     peer.reset(live=0)
     await bench.run_until(lambda: bench.events["link_down"] == 3, 100, "link-down")
     assert bench.state() == TRAIN
@@ -1845,6 +1877,132 @@ async def health_held_through_far_retrain(dut):
     assert bench.events["retrain"] == 0 and bench.events["link_down"] == 0
 
     await health_silence(bench, HEALTH_MIN)
+
+
+# ============================================================================
+# Far receiver losing its lanes late in a training
+# ============================================================================
+
+
+async def far_realigns(bench, training, needed, what):
+    """The far receiver loses its lanes halfway through the DUT's count. The
+    DUT must keep training while the far ALIGNED mark is 0, and complete
+    only after needed whole sequences once the mark is 1 again."""
+    dut, peer = bench.dut, bench.peer
+    await bench.run_until(lambda: int(dut.tx_aligned.value) == 1 and peer.mark() == 1, 2000,
+                          f"both ALIGNED marks in {what}")
+    await bench.run(needed * SEQUENCE_WORDS // 2)
+    assert bench.state() == training
+    peer.lose_alignment()
+    lost = bench.cycle
+    while peer.mark() == 0:
+        await bench.step()
+        assert bench.state() == training, f"{what} completed while the far receiver was not aligned"
+        assert bench.cycle - lost < 2000, f"far receiver not aligned again in {what}"
+    marked = bench.cycle
+    await bench.run_until(lambda: bench.state() != training, 20000, f"end of {what}")
+    elapsed = bench.cycle - marked
+    assert elapsed >= needed * SEQUENCE_WORDS, f"{what} completed {elapsed} cycles after the far mark returned"
+
+
+@cocotb.test()
+async def far_alignment_lost_in_count(dut):
+    """A far receiver that loses its lanes while the DUT counts, in TRAIN,
+    RETRAIN and WAKE. The DUT counts only while the far ALIGNED mark is 1
+    and starts again when it falls, so it never leaves a far receiver that
+    needs training words, and the link comes back with TRAIN_TIMEOUT 0."""
+    bench = PowerBench(dut, 42)
+    peer = Peer(bench.rng, 1)
+    await bench.start(peer, 1, train_timeout=0, health_timeout=0)
+    await far_realigns(bench, TRAIN, TRAIN_SEQUENCES, "TRAIN")
+    await bring_up(bench, 1, 1, 2)
+
+    await pulse(bench, retrain_req=1)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
+    await far_realigns(bench, RETRAIN, TRAIN_SEQUENCES, "RETRAIN")
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after the retrain")
+
+    await request_to_sleep(bench)
+    await pulse(bench, tx_wake=1)
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 100, "wake training")
+    far_wakes(bench)
+    await far_realigns(bench, WAKE, WAKE_SEQUENCES, "WAKE")
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after the wake")
+    await bench.run(500)
+    assert bench.state() == ACTIVE
+    assert bench.events["link_down"] == 0 and bench.events["train_timeout"] == 0
+    assert bench.events["retrain"] == 1 and bench.counts["idle_exit"] == 1
+
+
+async def far_loses_lanes_after(bench, what):
+    """The DUT has completed first and waits for the far end's first flit
+    while the far end still trains. The far receiver then loses its lanes,
+    and the DUT must train again at once."""
+    dut, peer = bench.dut, bench.peer
+    await bench.run(40)
+    assert peer.sending_training(), f"far end completed before the DUT in {what}"
+    retrains = bench.events["retrain"]
+    peer.lose_alignment()
+    await bench.run_until(lambda: bench.events["retrain"] > retrains, 20,
+                          f"retrain on the far ALIGNED fall after {what}")
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 20, f"training after {what}")
+    peer.extra = 0
+
+
+@cocotb.test()
+async def far_alignment_lost_after_completion(dut):
+    """The DUT completes first and waits for the far end's first flit after
+    RETRAIN, after WAKE against a far retrain, and in INIT after TRAIN. The
+    far receiver then loses its lanes, its training words show ALIGNED
+    falling, and the DUT trains again at once, so both ends come back with
+    TRAIN_TIMEOUT 0. In INIT after TRAIN that retrain meets far words with
+    LIVE = 0 and becomes a link-down and a new TRAIN."""
+    bench = PowerBench(dut, 43)
+    peer = Peer(bench.rng, 1)
+    await bench.start(peer, 1, train_timeout=0, health_timeout=0)
+    await bring_up(bench, 1, 1, 2)
+
+    # RETRAIN, far end training longer
+    peer.extra = 30
+    await pulse(bench, retrain_req=1)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
+    await far_loses_lanes_after(bench, "RETRAIN")
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after RETRAIN")
+    assert bench.events["retrain"] == 2 and bench.events["link_down"] == 0
+
+    # WAKE against a far retrain
+    await request_to_sleep(bench)
+    await bench.run(50)
+    far_retrains(bench)
+    await pulse(bench, phy_wake_det=1)
+    assert bench.state() == WAKE
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
+    await far_loses_lanes_after(bench, "WAKE")
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after WAKE")
+    assert bench.events["retrain"] == 3 and bench.events["link_down"] == 0
+
+    # INIT after TRAIN
+    dut.link_en.value = 0
+    await bench.run(20)
+    assert bench.events["link_down"] == 1
+    peer.reset()
+    peer.extra = 30
+    dut.link_en.value = 1
+    await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
+    await far_loses_lanes_after(bench, "TRAIN")
+    await bench.run_until(lambda: bench.events["link_down"] == 2, 40, "link-down on far LIVE = 0")
+    assert bench.state() == TRAIN
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after TRAIN")
+    await bench.run(500)
+    assert bench.state() == ACTIVE
+    assert bench.events["retrain"] == 4 and bench.events["train_timeout"] == 0
+    assert bench.events["link_up"] == 2
 
 
 @cocotb.test()
