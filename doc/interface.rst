@@ -449,8 +449,8 @@ Bits     Field     Content
 79       RESEED    1 in the last word of a training sequence, after which the
                    lane's scrambler restarts from its seed
 80       LIVE      The sender holds link-layer state from before this training
-81       ALIGNED   The sender's receiver has aligned and deskewed lanes 0 to
-                   Wp-1 in this training (section 5.5)
+81       ALIGNED   The sender's receiver is aligned for this training
+                   (section 5.5, step 2)
 95:82    Reserved  Zero
 127:96   CHECK     Bitwise complement of bits 95:64
 =======  ========  =============================================================
@@ -480,14 +480,18 @@ Training words are sent in sequences of 8 word slots that start where the wire-w
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 
 1. The transmitter sends training sequences on lanes 0 to W-1 of its transmit width W. The receiver enables all LANES lanes and takes the far end's width Wp from the WIDTH field. A WIDTH code outside x2 to LANES does not let the training complete.
-2. Once its receiver has aligned and deskewed lanes 0 to Wp-1, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, in WAKE a far training word with ALIGNED = 1 has been received, and it has sent at least N further training sequences since all of these became true. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. N is 64 in TRAIN and RETRAIN and 8 in WAKE, and it follows the end's own state, so an end in WAKE counts 8 even while the far end retrains and counts 64 (section 9.3). The end then starts its first flit at the next sequence boundary on every lane.
+2. Once its receiver has received a far training word in this training and lanes 0 to Wp-1 are aligned and deskewed, which they may be from before the training, the end sets ALIGNED in its training words. The training of an end is complete when its receiver is aligned in this way, the far end's LIVE equals its own, the far end's ALIGNED mark is 1, and it has sent at least N further training sequences since all of these became true. The far LIVE is that of the far training words received since the end's own training began, on any lane. The far ALIGNED mark is the ALIGNED field of the latest far training word received on lane 0 since then, and it is 0 before the first. Only a sequence whose first word is sent after all of these became true counts, so a sequence already under way at that moment is not one of the N, and every word of a counted sequence carries ALIGNED = 1. If a condition fails during the count, the count starts again once all hold. N is 64 in TRAIN and RETRAIN and 8 in WAKE, and it follows the end's own state, so an end in WAKE counts 8 even while the far end retrains and counts 64 (section 9.3). The end then starts its first flit at the next sequence boundary on every lane.
 3. The receiver takes the word slot after a training word on lane 0 as the start of a flit, and every training word on lane 0 restarts its flit framing. After the far end's first flit it keeps lanes 0 to Wp-1 enabled, disables the others and records the far end's DEPTH and width.
 
-An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. In TRAIN and RETRAIN the 64 sequences (512 word slots) give the far receiver ample time to align. A wake only realigns lanes that were trained before SLEEP, but the two receivers can still align more than 8 sequences apart, because the PHY lock times of the two directions and the alignment searches differ. A wake therefore counts its 8 sequences only once the far end's ALIGNED mark shows that the far receiver is aligned too, so the later receiver is always aligned before either end stops training. If the far receiver has still not aligned in TRAIN or RETRAIN, the far end keeps training without being heard. In RETRAIN the far end's training timeout then takes its link down, and its training words with LIVE = 0 take down the link of the end as well, so both ends train again. After TRAIN the end waits in INIT, where it takes the far words with LIVE = 0 as the rest of the far TRAIN even after the far training timeout has restarted it. Its wait for the far end's first flit is therefore limited by TRAIN_TIMEOUT, when it is not 0, counted from the entry to INIT. At the limit the end raises TRAIN_TIMEOUT and returns to TRAIN as on a training timeout in TRAIN, and both ends train again. Nothing is lost, because tx_tready is low in INIT (section 2.2). The same limit holds in INIT after a retrain that began there, and a far end still in RETRAIN then takes its link down on the words with LIVE = 0. After a retrain or a wake that returns to ACTIVE, the limit is counted from the entry to ACTIVE, and reaching it starts a retrain (section 10.1), because the end holds live state. The health timer does not run before the far end's first flit, so it never ends this wait.
+An end keeps sending training until its own receiver is aligned, so the two ends always train at the same time. Because the far ALIGNED mark is a condition, an end never completes while the far receiver is not aligned, and the later receiver is aligned before either end stops training. This matters most for the 8 sequences of a wake, because the two receivers can align more than 8 sequences apart when the PHY lock times of the two directions and the alignment searches differ. The mark is held after the far training ends, so an end whose far end has completed first still counts to N. A far receiver that never aligns keeps the end training until its training timeout (section 10.3).
+
+After TRAIN the end waits in INIT, where it takes the far words with LIVE = 0 as the rest of the far TRAIN. Its wait for the far end's first flit is limited by TRAIN_TIMEOUT, when it is not 0, counted from the entry to INIT. At the limit the end raises TRAIN_TIMEOUT and returns to TRAIN as on a training timeout in TRAIN, and both ends train again. Nothing is lost, because tx_tready is low in INIT (section 2.2). The same limit holds in INIT after a retrain that began there, and a far end still in RETRAIN then takes its link down on the words with LIVE = 0. After a retrain or a wake that returns to ACTIVE, the limit is counted from the entry to ACTIVE, and reaching it starts a retrain (section 10.1), because the end holds live state. The health timer does not run before the far end's first flit, so it never ends this wait.
 
 A training word received while a receiver waits for the far end's first flit is part of that training. Only after that flit does a training word in place of a flit word start a retrain (section 10.1). The far end's first flit is the first flit framed after a training word of the current training. Flits that the far end sent before its training began can still be in the receive path when its training words are first decoded, and they never count as its first flit. A far training word on an active receive lane after the far end's first flit, while this end still trains, shows that the far end has started a new training. The end then drops that first flit, and the far end's first flit is taken again after the new training, so the end starts no retrain on that training once its own completes. Two ends that retrain one after the other therefore complete in turn and never retrain each other again.
 
-The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training, and it starts no retrain on them. The gap is widest when an end in WAKE faces a far end in RETRAIN, where the woken end can run flits for about 56 sequences before the far end completes. After TRAIN the far end completes within 65 sequences of the end, because its receiver aligns only while the end still sends training words, and TRAIN_TIMEOUT must exceed that time to let the wait end normally. After a training with LIVE = 1, a far training word with LIVE = 0 before the far end's first flit shows that the far end has given up its training and started again from fresh state, as after its training timeout or a core reset, and the end takes its link down at once (section 10.3). After TRAIN such a word is only the rest of the far end's TRAIN.
+The two ends complete their training at different times, because each counts its N sequences from the point where its own conditions hold. The end that completes first enters INIT or ACTIVE and sends flits while the far end's training words still arrive. It treats them as the far end's training and starts no retrain on them, unless they show the far ALIGNED mark falling (below). The gap is widest when an end in WAKE faces a far end in RETRAIN, where the woken end can run flits for about 56 sequences before the far end completes. After TRAIN the far end completes within 65 sequences of the end, because its receiver was aligned before the end began to count, and TRAIN_TIMEOUT must exceed that time to let the wait end normally. After a training with LIVE = 1, a far training word with LIVE = 0 before the far end's first flit shows that the far end has given up its training and started again from fresh state, as after its training timeout or a core reset, and the end takes its link down at once (section 10.3). After TRAIN such a word is only the rest of the far end's TRAIN.
+
+A far receiver can still lose a lane after the end has completed, for example when phy_rx_lane_up of a lane falls during the end's last counted sequence. The lane then clears its alignment and realigns only on training words (section 5.4), so the far end trains on and its training words show ALIGNED falling. An end that waits for the far end's first flit and receives a far training word on lane 0 with ALIGNED = 0 after one with ALIGNED = 1 therefore starts a retrain at once, as on a far trigger and without sending RETRAIN (section 10.2). Both ends then complete again by this procedure. In INIT after TRAIN the far words with LIVE = 0 turn that retrain into a link-down and a new TRAIN (section 10.2), which loses nothing.
 
 The far end receives these flits while it still trains, once its lanes are ready. In RETRAIN and WAKE its receiver processes them as in ACTIVE: their headers are trusted, their data is delivered, and the end acknowledges them, or asks again for those that failed, in the headers of its own flits once its training is complete. In TRAIN its receiver holds the state of a link-down until it enters INIT (section 6.2), so these flits are discarded. Nothing is lost by this, because an end sends only CREDIT and INIT_DONE in INIT, and both are repeated.
 
@@ -532,8 +536,8 @@ SLEEP       WAKE        Wake event (section 9)
 IDLE_ENTRY  WAKE        phy_wake_det high without a retrain trigger
                         (section 9.3)
 WAKE        ACTIVE      Training sequence complete
-INIT,       RETRAIN     Retrain trigger (section 10.1)
-ACTIVE,
+INIT,       RETRAIN     Retrain trigger (section 10.1), or far ALIGNED falling
+ACTIVE,                 before the far end's first flit (section 5.5)
 IDLE_ENTRY
 RETRAIN     INIT or     Training sequence complete, back to INIT if the retrain
             ACTIVE      began in INIT
@@ -543,7 +547,7 @@ INIT to     TRAIN       Link-down: receive framing error, or far end LIVE = 0
 IDLE_ENTRY              after a training with LIVE = 1 (section 5.5)
 ==========  ==========  ========================================================
 
-The two ends of a link leave TRAIN, RETRAIN and WAKE at different times. An end that has left one of them while the far end's training words still arrive stays in its new state, unless those words carry LIVE = 0 after a training with LIVE = 1, or the end waits in INIT for longer than TRAIN_TIMEOUT (section 5.5).
+The two ends of a link leave TRAIN, RETRAIN and WAKE at different times. An end that has left one of them while the far end's training words still arrive stays in its new state, unless those words carry LIVE = 0 after a training with LIVE = 1 or show ALIGNED falling from 1 to 0, or its wait for the far end's first flit exceeds TRAIN_TIMEOUT (section 5.5).
 
 6.2 Initialization
 ------------------
@@ -743,9 +747,9 @@ An end in SLEEP wakes the link on any of the following:
 - phy_wake_det is high.
 - RETRAIN_REQ is written.
 
-A wake event during IDLE_ENTRY, other than phy_wake_det and RETRAIN_REQ, takes effect once SLEEP is reached. RETRAIN_REQ written in IDLE_ENTRY starts a retrain (section 10.2). The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The wake training is the short realignment of section 5.5, which completes after 8 further sequences once both receivers are aligned. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
+A wake event during IDLE_ENTRY, other than phy_wake_det and RETRAIN_REQ, takes effect once SLEEP is reached. RETRAIN_REQ written in IDLE_ENTRY starts a retrain (section 10.2). The waking end raises phy_wake_req and keeps it high until it leaves WAKE. An end woken by phy_wake_det alone does not raise it. An end that leaves SLEEP waits 8 cycles in WAKE, so that its datapath clocks and memories are running. Both ends then enable the lanes of their own transmit widths, run the training sequence with LIVE = 1 and return to ACTIVE with the link-layer state kept. The wake training is the short realignment of section 5.5, which completes after 8 further sequences once both receivers are aligned and starts its count again if the far ALIGNED mark falls. The first CLASSES headers after the wake carry every class's CREDIT (section 7.5), the held data is then sent, and the IDLE_EXIT interrupt is raised. A training timeout during WAKE is a link-down.
 
-A retrain of the far end reaches an end in SLEEP or IDLE_ENTRY as phy_wake_det, which the far end raises for its retrain (section 10.2), and as the far end's RETRAIN message and training words. An end in SLEEP wakes. An end in IDLE_ENTRY enters WAKE if phy_wake_det comes first. If a retrain trigger of section 10.1 comes first (the RETRAIN message, or a training word on an active receive lane where a flit word is expected), or in the same cycle as phy_wake_det, the end enters RETRAIN instead. An end in WAKE takes the far RETRAIN message and training words as part of its wake. Each end then trains by its own state. The woken end counts 8 sequences once both receivers are aligned, does not count a retrain in RETRAINS and raises no RETRAIN interrupt, and the retraining end counts 64. The woken end therefore returns to ACTIVE first in most cases, and sends its CREDIT headers and held data while the far end still trains (section 5.5).
+A retrain of the far end reaches an end in SLEEP or IDLE_ENTRY as phy_wake_det, which the far end raises for its retrain (section 10.2), and as the far end's RETRAIN message and training words. An end in SLEEP wakes. An end in IDLE_ENTRY enters WAKE if phy_wake_det comes first. If a retrain trigger of section 10.1 comes first (the RETRAIN message, or a training word on an active receive lane where a flit word is expected), or in the same cycle as phy_wake_det, the end enters RETRAIN instead. An end in WAKE takes the far RETRAIN message and training words as part of its wake. Each end then trains by its own state. The woken end counts 8 sequences once both receivers are aligned, does not count a retrain in RETRAINS and raises no RETRAIN interrupt, and the retraining end counts 64. The woken end therefore returns to ACTIVE first in most cases, and sends its CREDIT headers and held data while the far end still trains (section 5.5). If the far receiver loses a lane before the far training completes, the far training words show ALIGNED falling, and the woken end starts a retrain at once and counts 64 sequences.
 
 10 Retrain and link-down
 ========================
