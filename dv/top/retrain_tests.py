@@ -682,14 +682,14 @@ async def retrain_window_full(dut):
 # ============================================================================
 
 
-def check_training_runs(env, since, live, due, wake=False):
+def check_training_runs(env, since, live, due):
     """Whole sequences that each direction sent in its training runs since
     cycle since, after the conditions of section 5.5 held.
 
-    Every word of such a sequence carries ALIGNED = 1. In a wake the
-    sequence also starts no earlier than the far end's first ALIGNED word
-    of that wake can have reached this end, so the count is an upper bound
-    on the sequences sent after the end knew, and at least due must remain.
+    Every word of such a sequence carries ALIGNED = 1, and the sequence
+    starts no earlier than the far end's first ALIGNED word of that training
+    can have reached this end, so the count is an upper bound on the
+    sequences sent after the end knew, and at least due must remain.
     """
     for name in "ab":
         far = env.far(name)
@@ -700,7 +700,7 @@ def check_training_runs(env, since, live, due, wake=False):
             if run["live"] != live:
                 env.errors.append(f"{name}->{far}: training at cycle {run['cycle']} with LIVE = {run['live']}")
             start = run["aligned_at"]
-            if wake and start is not None:
+            if start is not None:
                 marks = [other["aligned_at"] for other in env.directions[far].tap.trainings
                          if other["cycle"] <= run["end"] and other["aligned_at"] is not None]
                 start = max(start, marks[-1] + env.directions[far].delay) if marks else None
@@ -741,7 +741,7 @@ async def training_sequences(dut):
     since = env.cycle
     env.offer(env.rng.choice("ab"), 1)
     await wake_both(env)
-    check_training_runs(env, since, 1, WAKE_SEQUENCES, wake=True)
+    check_training_runs(env, since, 1, WAKE_SEQUENCES)
     for name in "ab":
         await env.set_ctrl(name, idle=False)
     await env.drain(limit=60000, quiet=4000)
@@ -808,33 +808,22 @@ async def retrain_reaches_entry(dut):
     expected = {"a": 1, "b": 1 if path == "message" else 0}
     assert retrains == expected, f"RETRAINS {retrains}, expected {expected}"
 
-    # The retraining end counts 64 from its own alignment, which its ALIGNED
-    # mark shows on the wire
-    counted = aligned_sequences(retrain)
-    dut._log.info("a->b training from %d to %d: %d whole sequences, %d with ALIGNED", retrain["cycle"],
-                  retrain["end"], len(retrain["sequences"]), len(counted))
-    if len(counted) != TRAINING_SEQUENCES:
-        env.errors.append(f"a->b: {len(counted)} whole sequences with ALIGNED = 1 in RETRAIN, "
-                          f"{TRAINING_SEQUENCES} due")
-
-    # The woken end counts 8 once the far ALIGNED mark has reached it too.
-    # The mark needs the channel delay and the receive pipeline of lane
-    # receive, so one sequence that starts while it crosses that pipeline
-    # is sent and not counted.
-    counted = aligned_sequences(woken)
-    if path == "message":
-        due, after = TRAINING_SEQUENCES, None
-    else:
-        due, after = WAKE_SEQUENCES, retrain["aligned_at"] + env.directions["a"].delay
-    late = aligned_sequences(woken, after)
-    dut._log.info("b->a training from %d to %d: %d whole sequences, %d with ALIGNED, %d of them after the far "
-                  "mark reached b at %s", woken["cycle"], woken["end"], len(woken["sequences"]), len(counted),
-                  len(late), after)
-    if path == "message" and len(counted) != due:
-        env.errors.append(f"b->a: {len(counted)} whole sequences with ALIGNED = 1 in RETRAIN, {due} due")
-    if path != "message" and not due <= len(late) <= due + 1:
-        env.errors.append(f"b->a: {len(late)} whole sequences with ALIGNED = 1 after the far mark reached b in "
-                          f"WAKE, {due} due and one more at most")
+    # Each end counts once its own ALIGNED mark is on the wire and the far
+    # one has reached it. The far mark needs the channel delay and the
+    # receive pipeline of lane receive, so one sequence that starts while it
+    # crosses that pipeline is sent and not counted.
+    woken_due = TRAINING_SEQUENCES if path == "message" else WAKE_SEQUENCES
+    for name, run, far_run, due in (("a", retrain, woken, TRAINING_SEQUENCES), ("b", woken, retrain, woken_due)):
+        far = env.far(name)
+        counted = aligned_sequences(run)
+        after = far_run["aligned_at"] + env.directions[far].delay if far_run["aligned_at"] is not None else None
+        late = aligned_sequences(run, after) if after is not None else []
+        dut._log.info("%s->%s training from %d to %d: %d whole sequences, %d with ALIGNED, %d of them after the "
+                      "far mark reached %s at %s", name, far, run["cycle"], run["end"], len(run["sequences"]),
+                      len(counted), len(late), name, after)
+        if not due <= len(late) <= due + 1:
+            env.errors.append(f"{name}->{far}: {len(late)} whole sequences with ALIGNED = 1 after the far mark "
+                              f"reached {name}, {due} due and one more at most")
 
     # The woken end runs flits while the retraining end still trains, and
     # its data then must reach the far RX stream

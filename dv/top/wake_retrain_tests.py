@@ -77,31 +77,26 @@ def training_since(env, name, since):
 def count_sequences(env, name, run, since, state, errors):
     """Whole sequences of one training run as section 5.5 counts them.
 
-    A counted sequence carries ALIGNED = 1 in every word. In WAKE it also
-    starts after the far end's first ALIGNED word of this wake has been
-    taken in, which lies between its arrival and RX_ALLOWANCE cycles later,
-    so the count is exact where the own alignment comes later than that and
+    A counted sequence carries ALIGNED = 1 in every word and starts after
+    the far end's first ALIGNED word of this training has been taken in,
+    which lies between its arrival and RX_ALLOWANCE cycles later, so the
+    count is exact where the own alignment comes later than that and
     bounded on both sides otherwise.
     """
     far = env.far(name)
     aligned = [sequence for sequence in run["sequences"] if sequence["aligned"]]
-    if state == STATE_RETRAIN:
-        due = TRAINING_SEQUENCES
-        low = high = len(aligned)
-        detail = f"{len(aligned)} whole ALIGNED sequences"
-    else:
-        due = WAKE_SEQUENCES
-        marks = [other["aligned_at"] for other in training_since(env, far, since)
-                 if other["aligned_at"] is not None and other["cycle"] <= run["end"]]
-        if not marks:
-            errors.append(f"{name}->{far}: wake training from cycle {run['cycle']} to {run['end']} ended with no "
-                          f"ALIGNED word from end {far}")
-            return
-        arrival = marks[0] + env.delay
-        high = len([sequence for sequence in aligned if sequence["cycle"] > arrival])
-        low = len([sequence for sequence in aligned if sequence["cycle"] > arrival + RX_ALLOWANCE])
-        detail = (f"{len(aligned)} whole ALIGNED sequences, {high} of them after the far ALIGNED word arrived "
-                  f"at cycle {arrival} and {low} after {arrival + RX_ALLOWANCE}")
+    due = TRAINING_SEQUENCES if state == STATE_RETRAIN else WAKE_SEQUENCES
+    marks = [other["aligned_at"] for other in training_since(env, far, since)
+             if other["aligned_at"] is not None and other["cycle"] <= run["end"]]
+    if not marks:
+        errors.append(f"{name}->{far}: {STATE_WORDS[state]} training from cycle {run['cycle']} to {run['end']} "
+                      f"ended with no ALIGNED word from end {far}")
+        return
+    arrival = marks[0] + env.delay
+    high = len([sequence for sequence in aligned if sequence["cycle"] > arrival])
+    low = len([sequence for sequence in aligned if sequence["cycle"] > arrival + RX_ALLOWANCE])
+    detail = (f"{len(aligned)} whole ALIGNED sequences, {high} of them after the far ALIGNED word arrived "
+              f"at cycle {arrival} and {low} after {arrival + RX_ALLOWANCE}")
     env.dut._log.info("%s->%s %s training from cycle %d to %d: %s", name, far, STATE_WORDS[state], run["cycle"],
                       run["end"], detail)
     if not low <= due <= high:
