@@ -80,10 +80,12 @@ async def pulse_core_reset(env, name, cycles=30):
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def far_down_wait(dut):
     """End a retrains on RETRAIN_REQ with HEALTH_TIMEOUT 0 while lane 0 of
-    a to b is held down, so a completes and waits for b's first flit while
-    b trains on. b then leaves with LIVE = 0, on its TRAIN_TIMEOUT or on a
-    core reset (JJ_FAR timeout or reset). a must take its link down on the
-    far LIVE = 0 words, and both ends must come up and carry traffic."""
+    a to b is held down, so b cannot align and a, which counts only while
+    b's ALIGNED mark is 1, keeps training. The retrain then ends with
+    LIVE = 0, on the TRAIN_TIMEOUT of a, which started first, or on a core
+    reset of b (JJ_FAR timeout or reset). The other end must take its link
+    down on the far LIVE = 0 words, and both ends must come up and carry
+    traffic."""
     far_cause = option("JJ_FAR", "timeout")
     env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
     await power_link_up(env)
@@ -118,13 +120,19 @@ async def far_down_wait(dut):
     since = env.cycle
     await a.write("CMD", CMD_RETRAIN_REQ)
 
-    async def a_waits():
-        return await a.state() == STATE_ACTIVE and await b.state() == STATE_RETRAIN
-    waiting = await poll_until(env, a_waits, TRAIN_LIMIT)
+    async def both_train():
+        return await a.state() == STATE_RETRAIN and await b.state() == STATE_RETRAIN
+    training = await poll_until(env, both_train, TRAIN_LIMIT // 2)
     assert marks["held"] is not None, "end a sent no training after RETRAIN_REQ"
-    assert waiting is not None, (f"end a not ACTIVE with end b in RETRAIN within {TRAIN_LIMIT} cycles of RETRAIN_REQ, "
-                                 f"states {STATE_NAMES[await a.state()]} and {STATE_NAMES[await b.state()]}")
-    dut._log.info("lane 0 towards b held from %d, a ACTIVE with b in RETRAIN at %d", marks["held"], waiting)
+    assert training is not None, (f"ends not both in RETRAIN within {TRAIN_LIMIT // 2} cycles of RETRAIN_REQ, "
+                                  f"states {STATE_NAMES[await a.state()]} and {STATE_NAMES[await b.state()]}")
+    dut._log.info("lane 0 towards b held from %d, both ends in RETRAIN at %d", marks["held"], training)
+
+    # Well past the 64 sequences (about 580 cycles) and short of the
+    # training timeout of a, a still trains because b is not aligned
+    await env.cycles(1000)
+    state_a = await a.state()
+    assert state_a == STATE_RETRAIN, f"end a {STATE_NAMES[state_a]} with the far receiver not aligned"
 
     if far_cause == "reset":
         direction.hold_lane(0, False)
@@ -141,7 +149,7 @@ async def far_down_wait(dut):
 
     async def near_down():
         return any(not live for _, live in runs["a"])
-    found = await poll_until(env, near_down, LINK_DOWN_LIMIT + far_start - env.cycle, poll=5)
+    found = await poll_until(env, near_down, max(LINK_DOWN_LIMIT + far_start - env.cycle, 1), poll=5)
     if found is None:
         state = STATE_NAMES[await a.state()]
         downs = await a.read("LINK_DOWNS") - base["a"]["LINK_DOWNS"]
@@ -194,10 +202,11 @@ INIT_WAIT_LIMIT = 3 * TRAIN_LIMIT + INIT_LIMIT
 @cocotb.test(timeout_time=20000, timeout_unit="us")
 async def far_timeout_init_wait(dut):
     """Both ends train from fresh state with HEALTH_TIMEOUT 0 while lane 0
-    of a to b is held down, so a completes TRAIN and waits in INIT while b
-    cannot align. The lane comes back after b's first training timeout, when
-    a sends only flits. Both ends must train again, reach ACTIVE and carry
-    traffic, with no link-down and no retrain."""
+    of a to b is held down, so b cannot align and a, which counts only
+    while b's ALIGNED mark is 1, does not complete TRAIN either. The lane
+    comes back after b's first training timeout. Both ends must train
+    again, reach ACTIVE and carry traffic, with no link-down and no
+    retrain."""
     env = PowerEnv(dut, beat_mode="random", release_delay=(0, 20))
     await env.start()
     a, b = env.ends["a"], env.ends["b"]
@@ -220,8 +229,8 @@ async def far_timeout_init_wait(dut):
     state_a, state_b = STATE_NAMES[await a.state()], STATE_NAMES[await b.state()]
     assert found is not None, (f"end b raised no TRAIN_TIMEOUT within {2 * TRAIN_LIMIT} cycles of LINK_EN with lane 0 "
                                f"towards it held, states {state_a} and {state_b}")
-    assert state_a == "INIT" and state_b == "TRAIN", \
-        f"end a not waiting in INIT with end b in TRAIN at b's training timeout: {state_a} and {state_b}"
+    assert state_a == "TRAIN" and state_b == "TRAIN", \
+        f"ends not both in TRAIN at b's training timeout: {state_a} and {state_b}"
     direction.hold_lane(0, False)
     released = env.cycle
     dut._log.info("LINK_EN at %d, b's training timeout seen and lane 0 released at %d", since, released)

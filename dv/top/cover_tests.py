@@ -383,10 +383,10 @@ async def deskew_spread(dut):
     Lane 0 arrives 8 words late, lane 1 on time and lane 2 9 words late,
     and lane 2 is held down until the others are deskewed. The spread of 9
     words fits no deskew delay of 0 to 8, so end b sets a LANE_FAULT bit
-    and does not train until the skew is fixed. End a, trained on lanes
-    it sees in range, waits in ACTIVE for b's first flit until its
-    TRAIN_TIMEOUT ends the wait with a retrain (section 5.5), so the limit
-    is lowered from its reset value to keep the run short.
+    and does not train until the skew is fixed. End a, whose lanes are in
+    range, counts only while b's ALIGNED mark is 1, so it trains on as well
+    until its TRAIN_TIMEOUT restarts it (section 5.5), and the limit is
+    lowered from its reset value to keep the run short.
     """
     env = LinkEnv(dut, beat_mode="full", lengths=[16])
     skews = [(8, 0)] * env.lanes
@@ -403,8 +403,7 @@ async def deskew_spread(dut):
     async def lane_fault(name):
         return int.from_bytes(await env.ends[name].apb.read(LANE_FAULT_ADDR), "little")
 
-    # End a may have finished its training meanwhile, and lane 2 sees
-    # training words again only once end a retrains
+    # Lane 2 sees training words again while end a trains on
     start = env.cycle
     while not await lane_fault("b"):
         assert env.cycle - start < 40000, "end b: no LANE_FAULT bit with a lane spread of 9 words"
