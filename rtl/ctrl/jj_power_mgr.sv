@@ -193,7 +193,9 @@ module jj_power_mgr
   // ==========================================================================
   // Retrain triggers act in INIT, ACTIVE and IDLE_ENTRY, except a lost lane,
   // which is how a far end going to sleep looks. The health timer stops once
-  // the far lanes are quiet.
+  // the far lanes are quiet. A lost lane needs no far first flit, because a
+  // lane that drops after this end completes cannot realign once the far
+  // training ends. Lanes above the far width are never watched.
 
   logic running;
   logic linked;
@@ -221,7 +223,7 @@ module jj_power_mgr
   assign init_done_rx = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_INIT_DONE;
   assign retrain_rx   = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
 
-  assign lane_lost    = running && train.peer_flits && (watched_lanes & ~lane_up_q) != '0;
+  assign lane_lost    = running && (watched_lanes & ~lane_up_q) != '0;
   assign ts_in_flits  = train.ts_in_flits;
 
   assign own_trigger  = linked && (retrain_req || train.health_hit || train.crc_hit || lane_lost);

@@ -783,6 +783,112 @@ async def retrain_triggers(dut):
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after link-down")
 
 
+async def lane_down(bench, lane, cycles):
+    """Take phy_rx_lane_up of one receive lane low for the given cycles and
+    return the cycles from the fall to RETRAIN, or None without one."""
+    fall = bench.cycle + 1
+    entered = None
+    bench.lane_up &= ~(1 << lane)
+    for _ in range(cycles):
+        await bench.step()
+        if entered is None and bench.state() == RETRAIN:
+            entered = bench.cycle - fall
+    bench.lane_up = (1 << bench.lanes) - 1
+    for _ in range(8):
+        if entered is not None:
+            break
+        await bench.step()
+        if bench.state() == RETRAIN:
+            entered = bench.cycle - fall
+    return entered
+
+
+LANE_RETRAIN_LIMIT = 4
+
+
+@cocotb.test()
+async def lane_lost_before_far_first_flit(dut):
+    """A receive lane below the far width that goes down in ACTIVE after a
+    retrain, before the far end's first flit, starts a retrain within a few
+    cycles, and both ends then complete their training. Lanes above the far
+    width are not watched."""
+    bench = PowerBench(dut, 50)
+    peer = Peer(bench.rng, 1)
+    await bench.start(peer, 1, train_timeout=20000)
+    await bring_up(bench, 1, 1, 2)
+    everything = (1 << bench.lanes) - 1
+
+    # The far receiver aligns late, so this end completes first
+    peer.align_cycles = ALIGN_CYCLES + 400
+    await pulse(bench, retrain_req=1)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
+    assert peer.state == "retrain"
+    await bench.run(20)
+
+    bench.lane_up = lane_mask(1)
+    await bench.run(30)
+    bench.lane_up = everything
+    assert bench.state() == ACTIVE and bench.events["retrain"] == 1, "retrain on lanes above the far width"
+
+    entered = await lane_down(bench, 1, 4)
+    assert peer.state == "retrain", "far training ended before the check"
+    assert entered is not None and entered <= LANE_RETRAIN_LIMIT, \
+        f"lost lane before the far first flit: RETRAIN after {entered} cycles"
+    peer.align_cycles = ALIGN_CYCLES
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000, "ACTIVE")
+    assert bench.events["retrain"] == 2 and bench.events["retrain_done"] == 2
+    assert bench.events["link_down"] == 0
+
+
+@cocotb.test()
+async def lane_lost_after_wake(dut):
+    """A receive lane that goes down in ACTIVE after a wake, while the far
+    retrain that woke this end still runs, starts a retrain within a few
+    cycles, and both ends then complete their training."""
+    bench = PowerBench(dut, 53)
+    await idle_up(bench, idle_time=100)
+    peer = bench.peer
+    far_answers(bench, CTL_IDLE_ACK)
+    await request_to_sleep(bench)
+    await bench.run(50)
+
+    # The woken end completes about 56 sequences before the far end
+    far_retrains(bench)
+    await pulse(bench, phy_wake_det=1)
+    assert bench.state() == WAKE
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after the wake")
+    assert peer.state == "retrain"
+    await bench.run(20)
+    entered = await lane_down(bench, 1, 12)
+    assert entered is not None and entered <= LANE_RETRAIN_LIMIT, \
+        f"lost lane after a wake: RETRAIN after {entered} cycles"
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000, "ACTIVE")
+    assert bench.events["retrain"] == 1 and bench.events["link_down"] == 0
+
+
+@cocotb.test()
+async def lane_lost_in_init_after_train(dut):
+    """A receive lane that goes down in INIT while the far TRAIN still runs
+    starts a retrain within a few cycles. The far LIVE = 0 words then take
+    the link down into a new TRAIN, and the link comes up."""
+    bench = PowerBench(dut, 51)
+    peer = Peer(bench.rng, 1)
+    peer.align_cycles = ALIGN_CYCLES + 300
+    await bench.start(peer, 1, train_timeout=20000, health_timeout=0)
+    await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
+    await bench.run(20)
+    assert peer.state == "train"
+    entered = await lane_down(bench, 1, 12)
+    assert entered is not None and entered <= LANE_RETRAIN_LIMIT, \
+        f"lost lane in INIT: RETRAIN after {entered} cycles"
+    await bench.run_until(lambda: bench.events["link_down"] == 1, 1000, "link-down on far LIVE = 0")
+    assert bench.state() == TRAIN and int(dut.tx_live.value) == 0
+    peer.align_cycles = ALIGN_CYCLES
+    await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
+    assert bench.events["link_up"] == 1 and bench.events["link_down"] == 1
+
+
 @cocotb.test()
 async def crc_window_every_failure(dut):
     """A failure in any cycle of a CRC window counts, also in its last, so
