@@ -163,7 +163,7 @@ rx_credit_release gives, for each class, the credits that the receiving transact
 
 The block presents the next word of every enabled lane on phy_tx_data before the PHY asks for it. In a cycle with phy_tx_strobe high the PHY takes the word of every lane whose phy_tx_lane_en is high, and the block presents the following word in the next cycle. Without the strobe the words stay unchanged. At 64 GT/s the PHY asserts the strobe in 15 cycles of 16, but the block makes no assumption about the pattern. Each strobe cycle is one word slot on every lane. The PHY ignores the words of disabled lanes, and their value is not defined.
 
-phy_tx_lane_en changes only in the cycle after a strobe, so a lane starts and stops on a word-slot boundary. A disabled lane transmits nothing, and the far PHY then drops its phy_rx_lane_up. phy_wake_req is a level that the block raises to leave low-power idle or to start a retrain (sections 9 and 10), and the PHY signals it to the far end, where it appears on phy_wake_det.
+phy_tx_lane_en changes only in the cycle after a strobe, so a lane starts and stops on a word-slot boundary. A disabled lane transmits nothing, and the far PHY then drops its phy_rx_lane_up. phy_wake_req is a level that the block holds high throughout TRAIN and RETRAIN, and throughout WAKE when the end woke the link itself (sections 9.3, 10.2 and 12). The PHY signals it to the far end, where it appears on phy_wake_det.
 
 2.6 PHY receive
 ---------------
@@ -747,6 +747,8 @@ A wake event during IDLE_ENTRY, other than phy_wake_det and RETRAIN_REQ, takes e
 
 A retrain of the far end reaches an end in SLEEP or IDLE_ENTRY as phy_wake_det, which the far end raises for its retrain (section 10.2), and as the far end's RETRAIN message and training words. An end in SLEEP wakes. An end in IDLE_ENTRY enters WAKE if phy_wake_det comes first. If a retrain trigger of section 10.1 comes first (the RETRAIN message, or a training word on an active receive lane where a flit word is expected), or in the same cycle as phy_wake_det, the end enters RETRAIN instead. An end in WAKE takes the far RETRAIN message and training words as part of its wake. Each end then trains by its own state. The woken end counts 8 sequences once both receivers are aligned, does not count a retrain in RETRAINS and raises no RETRAIN interrupt, and the retraining end counts 64. The woken end therefore returns to ACTIVE first in most cases, and sends its CREDIT headers and held data while the far end still trains (section 5.5).
 
+An end that trains from fresh state raises phy_wake_req throughout TRAIN, as after a core reset or a write of LINK_EN to 0 and back to 1. A far end in SLEEP wakes on it, finds LIVE = 0 in the training words, takes its link down (section 10.3) and trains from fresh state too.
+
 10 Retrain and link-down
 ========================
 
@@ -1043,7 +1045,7 @@ Counters of banks that do not exist read zero. Stated power figures are each act
 
 Each clock domain has its own reset. Both resets assert asynchronously and release on a clean edge of their own clock, and every flop of the block resets synchronously to that released signal. The core domain leaves reset in the second core_clk cycle after core_rst_n rises.
 
-A core reset alone returns every core register, counter and piece of link state to its reset value. While it lasts, tx_tready, rx_tvalid, phy_tx_lane_en, phy_rx_lane_en, phy_wake_req, irq and tx_credits are low, the PHY inputs, rx_credit_release and tx_wake are ignored, and every APB access completes with apb_pslverr high, reads zero and has no effect. The far end sees the lanes stop, starts a retrain, finds LIVE = 0 in this end's training words and takes its link down. A far end that is asleep finds LIVE = 0 when it next wakes. The held credit counts are cleared, so the transaction layer of this end must discard the packets it still holds from the link (section 4.4). In the first core cycle after the reset ends the registers accept APB accesses, so an access that starts then completes normally, with extra wait states. With LINK_EN at its reset value of 1 the link starts training. The TX stream accepts nothing until the link reaches ACTIVE.
+A core reset alone returns every core register, counter and piece of link state to its reset value. While it lasts, tx_tready, rx_tvalid, phy_tx_lane_en, phy_rx_lane_en, phy_wake_req, irq and tx_credits are low, the PHY inputs, rx_credit_release and tx_wake are ignored, and every APB access completes with apb_pslverr high, reads zero and has no effect. The far end sees the lanes stop, starts a retrain, finds LIVE = 0 in this end's training words and takes its link down. A far end that is asleep is woken by the phy_wake_req that this end raises in TRAIN, and it then finds LIVE = 0 and takes its link down in the same way. The held credit counts are cleared, so the transaction layer of this end must discard the packets it still holds from the link (section 4.4). In the first core cycle after the reset ends the registers accept APB accesses, so an access that starts then completes normally, with extra wait states. With LINK_EN at its reset value of 1 the link starts training. The TX stream accepts nothing until the link reaches ACTIVE.
 
 An APB reset alone resets the APB slave and its side of the clock crossing and leaves the link and every register unchanged. An access in flight is abandoned. A write whose request had already reached the core domain takes effect, and one that had not does not, so software must read back a register written across an APB reset. apb_pready is low during the reset, and an access that starts in the first APB cycle after it ends completes normally.
 

@@ -570,6 +570,7 @@ module jj_power_mgr
 
   logic go_down;
   logic quiet_retrain;
+  logic wake_request;
 
   // Training timeouts that restart TRAIN without a link-down
   assign fresh_timeout = train.train_timeout_hit && (state == STATE_TRAIN || state == STATE_INIT);
@@ -620,8 +621,7 @@ module jj_power_mgr
             state_next = STATE_SLEEP;
           end
         end
-        // A framing error in SLEEP waits for WAKE. Training without
-        // phy_wake_req would not wake a far end that sleeps.
+        // A framing error in SLEEP waits for WAKE
         STATE_SLEEP: begin
           if (idle_wake) begin
             state_next = STATE_WAKE;
@@ -671,6 +671,11 @@ module jj_power_mgr
       end
     end
   end
+
+  // TRAIN raises phy_wake_req as well, so that a far end left asleep by a
+  // reset or a LINK_EN pulse of this end wakes, finds LIVE = 0 and trains
+  assign wake_request = state_next == STATE_TRAIN || state_next == STATE_RETRAIN ||
+      (state_next == STATE_WAKE && wake_own);
 
   // ==========================================================================
   // Lane control
@@ -728,7 +733,7 @@ module jj_power_mgr
         phy_tx_lane_en <= tx_lanes_next;
       end
       phy_rx_lane_en <= rx_lanes_next;
-      phy_wake_req   <= state_next == STATE_RETRAIN || (state_next == STATE_WAKE && wake_own);
+      phy_wake_req   <= wake_request;
       datapath_sleep <= state_next == STATE_SLEEP;
     end
   end

@@ -2127,7 +2127,7 @@ async def idle_sleep_after_datapath(dut):
 async def idle_interrupted(dut):
     """A retrain in IDLE_ENTRY drops the agreement, phy_wake_det in
     IDLE_ENTRY wakes at once, and a training timeout in WAKE takes the link
-    down."""
+    down into TRAIN, which raises phy_wake_req."""
     bench = PowerBench(dut, 34)
     await idle_up(bench)
     far_answers(bench, CTL_IDLE_ACK)
@@ -2154,7 +2154,67 @@ async def idle_interrupted(dut):
     await bench.step()
     bench.force = {}
     await bench.run_until(lambda: bench.events["link_down"] == 1, 8000, "link-down in WAKE")
-    assert bench.state() == TRAIN and int(dut.phy_wake_req.value) == 0
+    assert bench.state() == TRAIN and int(dut.phy_wake_req.value) == 1
+
+
+@cocotb.test()
+async def restart_wakes_far_end(dut):
+    """A core reset or a LINK_EN pulse while both ends sleep trains from
+    fresh state with phy_wake_req high for the whole of TRAIN, across its
+    training timeouts. The far end wakes with LIVE = 1, which this end does
+    not train against, then takes its link down and trains, and the link
+    comes up."""
+    bench = PowerBench(dut, 52)
+    await idle_up(bench)
+    everything = (1 << bench.lanes) - 1
+    problems = []
+    for restart in ("reset", "link_en"):
+        far_answers(bench, CTL_IDLE_ACK)
+        await request_to_sleep(bench)
+        await bench.run(50)
+        assert bench.state() == SLEEP
+        if restart == "reset":
+            dut.rst.value = 1
+            bench.force = {"rst": 1}
+            for _ in range(10):
+                await bench.step()
+                assert int(dut.phy_wake_req.value) == 0, "phy_wake_req in core reset"
+            bench.force = {}
+            dut.rst.value = 0
+        else:
+            dut.link_en.value = 0
+            for _ in range(50):
+                await bench.step()
+                assert int(dut.phy_wake_req.value) == 0, "phy_wake_req in DISABLED"
+            assert bench.state() == DISABLED
+            dut.link_en.value = 1
+        dut.train_timeout.value = 1500
+        await bench.run_until(lambda: bench.state() == TRAIN, 20, "TRAIN")
+
+        # Far end still asleep
+        timeouts = bench.events["train_timeout"]
+        low = 0
+        for _ in range(4000):
+            await bench.step()
+            assert bench.state() == TRAIN and int(dut.tx_live.value) == 0
+            low += int(dut.phy_wake_req.value) == 0
+        assert bench.events["train_timeout"] >= timeouts + 2
+        if low:
+            problems.append(f"phy_wake_req low in {low} of 4000 cycles of TRAIN after the {restart} restart")
+
+        # Far wake with LIVE = 1, then its link-down and TRAIN
+        dut.train_timeout.value = 6000
+        far_wakes(bench)
+        await bench.run(600)
+        assert bench.state() == TRAIN
+        bench.lane_up = everything
+        bench.peer.reset(live=0)
+        await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
+        assert int(dut.phy_wake_req.value) == 0
+        await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
+        await bench.run(50)
+        assert bench.state() == ACTIVE and int(dut.phy_wake_req.value) == 0
+    assert not problems, "\n".join(problems)
 
 
 @cocotb.test()
