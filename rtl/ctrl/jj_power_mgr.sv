@@ -193,7 +193,9 @@ module jj_power_mgr
   // ==========================================================================
   // Retrain triggers act in INIT, ACTIVE and IDLE_ENTRY, except a lost lane,
   // which is how a far end going to sleep looks. The health timer stops once
-  // the far lanes are quiet.
+  // the far lanes are quiet. A lost lane needs no far first flit, because a
+  // lane that drops after this end completes cannot realign once the far
+  // training ends. Lanes above the far width are never watched.
 
   logic running;
   logic linked;
@@ -221,7 +223,7 @@ module jj_power_mgr
   assign init_done_rx = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_INIT_DONE;
   assign retrain_rx   = ctl_peer && msg_ctl_type(peer.hdr.msg) == CTL_RETRAIN;
 
-  assign lane_lost    = running && train.peer_flits && (watched_lanes & ~lane_up_q) != '0;
+  assign lane_lost    = running && (watched_lanes & ~lane_up_q) != '0;
   assign ts_in_flits  = train.ts_in_flits;
 
   assign own_trigger  = linked && (retrain_req || train.health_hit || train.crc_hit || lane_lost);
@@ -568,6 +570,7 @@ module jj_power_mgr
 
   logic go_down;
   logic quiet_retrain;
+  logic wake_request;
 
   // Training timeouts that restart TRAIN without a link-down
   assign fresh_timeout = train.train_timeout_hit && (state == STATE_TRAIN || state == STATE_INIT);
@@ -618,8 +621,7 @@ module jj_power_mgr
             state_next = STATE_SLEEP;
           end
         end
-        // A framing error in SLEEP waits for WAKE. Training without
-        // phy_wake_req would not wake a far end that sleeps.
+        // A framing error in SLEEP waits for WAKE
         STATE_SLEEP: begin
           if (idle_wake) begin
             state_next = STATE_WAKE;
@@ -669,6 +671,11 @@ module jj_power_mgr
       end
     end
   end
+
+  // TRAIN raises phy_wake_req as well, so that a far end left asleep by a
+  // reset or a LINK_EN pulse of this end wakes, finds LIVE = 0 and trains
+  assign wake_request = state_next == STATE_TRAIN || state_next == STATE_RETRAIN ||
+      (state_next == STATE_WAKE && wake_own);
 
   // ==========================================================================
   // Lane control
@@ -726,7 +733,7 @@ module jj_power_mgr
         phy_tx_lane_en <= tx_lanes_next;
       end
       phy_rx_lane_en <= rx_lanes_next;
-      phy_wake_req   <= state_next == STATE_RETRAIN || (state_next == STATE_WAKE && wake_own);
+      phy_wake_req   <= wake_request;
       datapath_sleep <= state_next == STATE_SLEEP;
     end
   end
