@@ -276,7 +276,8 @@ class WireChecker:
     that carries no flit word must send its mask alone. The caller passes
     each flit to count_down, whose countdown headers place the switch flit.
     That flit must start at a word slot that is a multiple of 8, and it is
-    striped at width_next.
+    striped at width_next. After stop_flits the flit under way ends, and
+    every lane sends its mask alone up to the next training word on lane 0.
     """
 
     def __init__(self, lanes):
@@ -284,6 +285,7 @@ class WireChecker:
         self.scrambler = [None] * lanes
         self.wcount = None
         self.framed = False
+        self.stopping = False
         self.index = 0
         self.width = 2
         self.width_next = None
@@ -298,6 +300,10 @@ class WireChecker:
         self.last_ts = [None] * lanes
         self.from_seed = [False] * lanes
         self.returned = 0
+
+    def stop_flits(self):
+        """No flit starts after the one under way, as at a link-down."""
+        self.stopping = True
 
     def cancel_switch(self):
         """The change is abandoned before its switch flit."""
@@ -325,6 +331,9 @@ class WireChecker:
             if self.training[lane] and enabled[lane] and ts[lane] is None and self.wcount is not None:
                 assert self.wcount % TS_SEQ_WORDS == 0, f"lane {lane} training ends at {self.wcount}"
             self.training[lane] = ts[lane] is not None
+
+        if self.stopping and self.index == 0:
+            self.framed = False
 
         # The switch flit takes the new width from its first word
         if self.framed and self.index == 0:
@@ -362,6 +371,7 @@ class WireChecker:
         result = None
         if ts[0] is not None:
             self.framed = True
+            self.stopping = False
             self.index = 0
             self.pending = []
             self.lost = False

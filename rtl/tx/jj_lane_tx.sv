@@ -64,6 +64,11 @@ module jj_lane_tx
   // training sequence would begin and no flit is part sent. The switch flit
   // always starts at such a boundary, where the returning lanes leave
   // training and the new width takes effect.
+  //
+  // At a link-down the flit in progress ends and no other flit starts, so
+  // the lanes send their mask alone up to the boundary where training
+  // begins. A flit taken later would carry the reset state of the scheduler.
+  // The boundary after that flit takes the width of the power manager.
 
   logic   [WCOUNT_BITS-1:0] wcount;
   index_t                   index;
@@ -83,7 +88,7 @@ module jj_lane_tx
 
   assign boundary = wcount[PHASE_BITS-1:0] == '0 && index == '0;
   assign train    = lane_live & (boundary ? ctl.tx_train[LANES-1:0] & ~returning : train_q);
-  assign flits    = boundary ? ctl.tx_flits : flits_q;
+  assign flits    = (boundary ? ctl.tx_flits : flits_q) && !(link_down && index == '0);
   assign reseed   = wcount[PHASE_BITS-1:0] == PHASE_BITS'(TS_SEQ_WORDS - 1);
   assign slot     = !rst && phy_tx_strobe && flits && index == '0;
 
@@ -111,7 +116,7 @@ module jj_lane_tx
     end else if (phy_tx_strobe) begin
       wcount  <= wcount + 1'b1;
       train_q <= train;
-      flits_q <= flits;
+      flits_q <= flits && !(link_down && index == last_index(width));
       width_q <= width;
       if (!flits || index == last_index(width)) begin
         index <= '0;
@@ -125,7 +130,7 @@ module jj_lane_tx
   // Flit FIFO
   // ==========================================================================
   // While link_down is high the FIFO is emptied without pops, because the
-  // builder restores all its credits itself, and only nulls are sent.
+  // builder restores all its credits itself.
 
   logic  [COUNT_BITS-1:0] count;
   logic                   head_valid;
@@ -167,7 +172,7 @@ module jj_lane_tx
   logic                 head_data;
   seq_t                 head_seq;
 
-  assign null_hdr   = '{data: 1'b0, seq: link_down ? '0 : null_seq, ack: '0, msg: MSG_NOP};
+  assign null_hdr   = '{data: 1'b0, seq: null_seq, ack: '0, msg: MSG_NOP};
   assign stamp_bits = HDR_BITS'({stamp.ack, stamp.msg});
   assign head_data  = head_flit[HDR_DATA_BIT];
   assign head_seq   = head_flit[HDR_SEQ_LSB+:SEQ_BITS];

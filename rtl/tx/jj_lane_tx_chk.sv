@@ -93,6 +93,10 @@ module jj_lane_tx_chk
   no_pop_in_link_down :
   assert property (link_down |-> !enc_pop && !(stamp_take && stamp_data));
 
+  // A flit taken in link-down would carry the reset state of the scheduler
+  no_stamp_in_link_down :
+  assert property (link_down |-> !stamp_take);
+
   emptied_by_link_down :
   assert property ($past(link_down) |-> count == '0 && null_seq == '0);
 

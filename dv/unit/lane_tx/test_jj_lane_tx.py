@@ -276,20 +276,21 @@ class Harness:
                 assert self.wait_takes <= limit, f"countdown started after {self.wait_takes} flits"
                 self.stats["longest_wait"] = max(self.stats["longest_wait"], self.wait_takes)
 
-        # Link-down: queued flits dropped without pops, nulls restart at SEQ 0
+        # Link-down: queued flits dropped without pops, the flit under way
+        # ends and no other is stamped, nulls restart at SEQ 0 afterwards
         if link_down:
             assert pop == 0, "pop in link-down would return a credit twice"
-            assert not (take and data), "flit sent in link-down"
+            assert not take, "flit stamped in link-down"
             self.builder.reset()
             self.builder.seq = 0
             self.pushed = {}
             self.null_seq = 0
             self.after_down = True
-            if take:
-                self.taken(lm.null_flit(0, ack, msg), None, switch)
-                self.stats["null"] += 1
-                self.stats["null_in_link_down"] += 1
+            checked = self.stats["checked"]
             self.check_wire(strobe, wire)
+            self.stats["ended_in_link_down"] += self.stats["checked"] - checked
+            if strobe:
+                self.wire.stop_flits()
             return
 
         # Flit FIFO and stamp
@@ -534,8 +535,9 @@ async def full_rate_with_builder_pipeline(dut):
 @cocotb.test()
 async def link_down_under_traffic(dut):
     """Link-down with the FIFO full and flits still running: queued flits
-    never reach the wire, nulls carry SEQ 0 from the link-down until the
-    first new data flit, and the builder's credit count stays exact."""
+    never reach the wire, nulls carry SEQ 0 from the training after the
+    link-down until the first new data flit, and the builder's credit count
+    stays exact."""
     harness = Harness(dut, seed=23)
     await harness.start()
     lanes = harness.lanes
@@ -552,13 +554,20 @@ async def link_down_under_traffic(dut):
         harness.strobe = lm.strobe_pattern(harness.rng, harness.rng.choice(["gap16", "random"]))
         await harness.run(harness.rng.randint(30, 200))
 
-        # Down for 1 to 4 cycles while the lanes still carry flits
+        # Down while the lanes still carry flits, training from the next
+        # boundary as the power manager asks
         harness.link_down = 1
-        await harness.run(harness.rng.randint(1, 4))
+        harness.flits = 0
+        harness.train = lanes_mask(width)
+        await harness.run(harness.rng.randint(1, 40))
         harness.link_down = 0
+        harness.builder.rate = 0.0
         downs += 1
+        await harness.run(20)
 
         # Light traffic first, so nulls before the first data flit show SEQ 0
+        harness.flits = 1
+        harness.train = 0
         harness.builder.rate = 0.02
         await harness.run(60)
         harness.builder.rate = 0.5
@@ -566,7 +575,75 @@ async def link_down_under_traffic(dut):
 
     stats = harness.stats
     dut._log.info("%d link-downs, flits: %s", downs, dict(stats))
-    assert stats["null_in_link_down"] > 0 and stats["null_after_link_down"] > 0 and stats["checked"] > 300
+    assert stats["null_after_link_down"] > 0 and stats["checked"] > 300
+
+
+@cocotb.test()
+async def link_down_ends_flits(dut):
+    """A link-down at every word of a flit and of a sequence, at every width,
+    with SW_WIDTH at another width. The flit under way reaches the wire
+    whole, no flit is stamped from the link-down on, and the lanes send their
+    mask alone up to the boundary where training starts. The power manager
+    model loads the fresh width at the end of the first sequence that ends
+    in link-down and moves the lane enables with it, and every training
+    sequence carries the width that the power manager showed at its first
+    word."""
+    harness = Harness(dut, seed=29)
+    await harness.start()
+    lanes = harness.lanes
+    widths = lm.widths_for(lanes)
+    harness.strobe = lm.strobe_pattern(harness.rng, "gap16")
+    trainings = 0
+    ended = 0
+    for round_index in range(12 * len(widths)):
+        old = widths[round_index % len(widths)]
+        new = harness.rng.choice([width for width in widths if width != old])
+        await bring_up(harness, old)
+        harness.builder.rate = harness.rng.choice([1.0, 0.3, 0.0])
+        await harness.run(harness.rng.randint(8, 40))
+        lost = harness.stats["lost"]
+        checked = harness.stats["checked"]
+
+        harness.link_down = 1
+        harness.flits = 0
+        harness.train = lanes_mask(old)
+        shown = {}
+        reloaded = False
+        held_old = False
+        before_ts = harness.wire.last_ts[0]
+        seen_ts = before_ts
+        for _ in range(6 * lm.TS_SEQ_WORDS):
+            count = harness.wcount
+            await harness.step()
+            strobed = harness.wcount != count
+            if strobed and count % lm.TS_SEQ_WORDS == 0:
+                shown[count % lm.WCOUNT_MODULUS] = harness.width
+            # Old lanes stay enabled for the last word of the sequence
+            if held_old:
+                harness.extra = 0
+                held_old = False
+            if strobed and count % lm.TS_SEQ_WORDS == lm.TS_SEQ_WORDS - 1 and not reloaded:
+                reloaded = True
+                harness.width = new
+                harness.train = lanes_mask(new)
+                harness.extra = lanes_mask(old)
+                held_old = True
+            fields = harness.wire.last_ts[0]
+            if fields is not None and fields is not seen_ts:
+                seen_ts = fields
+                boundary = fields["wcount"] - fields["wcount"] % lm.TS_SEQ_WORDS
+                assert fields["width"] == lm.WIDTH_CODES[shown[boundary]], \
+                    f"training at width code {fields['width']} after x{shown[boundary]} was shown"
+        assert seen_ts is not before_ts, "no training after the link-down"
+        assert harness.stats["lost"] == lost, "flit broken by the link-down"
+        ended += int(harness.stats["checked"] > checked)
+        trainings += 1
+        harness.link_down = 0
+        await harness.run(20)
+
+    dut._log.info("%d link-downs, %d with a flit ending after it, flits: %s", trainings, ended,
+                  dict(harness.stats))
+    assert harness.stats["ended_in_link_down"] > 0
 
 
 async def bring_up(harness, width):
@@ -767,6 +844,7 @@ def test_jj_lane_tx(lanes):
         "fall_through_latency",
         "full_rate_with_builder_pipeline",
         "link_down_under_traffic",
+        "link_down_ends_flits",
         "width_switch_steps",
         "width_switch_abandon",
         "lane_clock_gating",
