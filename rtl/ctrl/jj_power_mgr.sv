@@ -458,6 +458,8 @@ module jj_power_mgr
       .tx_keep            (width_tx_keep),
       .rx_keep            (width_rx_keep),
       .train_fresh        (train_fresh),
+      .sequence_end       (sequence_end),
+      .tx_lanes_off       (phy_tx_lane_en == '0),
       .flit_sent          (flit_sent),
       .peer_valid         (peer.valid),
       .peer_msg           (peer.hdr.msg),

@@ -26,6 +26,8 @@ module jj_width_ctl
     input logic tx_keep,
     input logic rx_keep,
     input logic train_fresh,
+    input logic sequence_end,
+    input logic tx_lanes_off,
     input logic flit_sent,
 
     // Trusted peer header
@@ -216,6 +218,26 @@ module jj_width_ctl
     end
   end
 
+  // Width of a fresh training
+  // Loaded at the end of a sequence whose last word was sent in link-down,
+  // where lane transmit has ended the flit under way, so the lane enables
+  // and the training width move together at the next boundary. With every
+  // transmit lane off it is loaded at once.
+  logic fresh_pending;
+  logic fresh_load;
+
+  assign fresh_load = (train_fresh && tx_lanes_off) || (fresh_pending && sequence_end);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fresh_pending <= 1'b0;
+    end else if (train_fresh) begin
+      fresh_pending <= !tx_lanes_off;
+    end else if (sequence_end) begin
+      fresh_pending <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       tx_state     <= TX_IDLE;
@@ -223,7 +245,7 @@ module jj_width_ctl
       tx_new       <= WIDTH_X2;
       tx_returning <= '0;
     end else begin
-      if (train_fresh) begin
+      if (fresh_load) begin
         tx_width <= width_clamp(sw_width, LANES);
       end else if (tx_switch) begin
         tx_width <= tx_new;

@@ -16,6 +16,8 @@ module jj_width_ctl_chk
     input width_e                    tx_width_next,
     input logic                      tx_switch_arm,
     input logic                      tx_switch,
+    input logic                      sequence_end,
+    input logic                      tx_lanes_off,
     input logic   [       LANES-1:0] tx_returning,
     input logic   [       LANES-1:0] tx_trained,
     input width_e                    rx_width,
@@ -74,6 +76,14 @@ module jj_width_ctl_chk
   tx_switch_when_armed :
   assert property (disable iff (!reset_seen || rst || !armed_q) tx_switch |-> tx_switch_arm || $past(
       tx_switch_arm
+  ));
+
+  // Lane enables follow the width, so it moves only where no flit is part sent
+  tx_width_at_boundary :
+  assert property (disable iff (!reset_seen || rst || !armed_q) armed_q && $changed(
+      tx_width
+  ) |-> $past(
+      tx_switch || sequence_end || tx_lanes_off
   ));
 
   tx_request_in_change :
@@ -164,6 +174,8 @@ bind jj_width_ctl jj_width_ctl_chk #(
     .tx_width_next(tx_width_next),
     .tx_switch_arm(tx_switch_arm),
     .tx_switch    (tx_switch),
+    .sequence_end (sequence_end),
+    .tx_lanes_off (tx_lanes_off),
     .tx_returning (tx_returning),
     .tx_trained   (tx_trained),
     .rx_width     (rx_width),

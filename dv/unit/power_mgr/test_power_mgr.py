@@ -1660,6 +1660,59 @@ async def width_retrain_during_widening(dut):
     await retrain_to_active()
 
 
+@cocotb.test()
+async def width_reload_at_boundary(dut):
+    """A link-down while SW_WIDTH differs from the transmit width, at every
+    word of a sequence. The transmit width and the lane enables keep the old
+    width up to a sequence boundary and change there together, and the
+    training after the link-down runs at SW_WIDTH."""
+    bench = PowerBench(dut, 47)
+    top = bench.lanes.bit_length() - 1
+    peer = Peer(bench.rng, top)
+    await bench.start(peer, top)
+    await bring_up(bench, top, top, 2)
+
+    # A narrowing is under way at the link-down. A widening is written with
+    # it, before its returning lanes are enabled.
+    for round_index in range(2 * SEQUENCE_WORDS):
+        old = int(dut.tx_width.value)
+        new = 1 if old == top else top
+        if new < old:
+            dut.sw_width.value = new
+            await bench.run(bench.rng.randint(1, 3))
+        while bench.strobes % SEQUENCE_WORDS != round_index % SEQUENCE_WORDS:
+            await bench.step()
+        assert int(dut.tx_width.value) == old and int(dut.phy_tx_lane_en.value) == lane_mask(old)
+
+        dut.sw_width.value = new
+        bench.force = {"rx_framing": 1}
+        await bench.step()
+        bench.force = {"rx_framing": 0}
+        lanes_before = int(dut.phy_tx_lane_en.value)
+        width_before = int(dut.tx_width.value)
+        phase_before = None
+        for _ in range(6 * SEQUENCE_WORDS):
+            count = bench.strobes
+            await bench.step()
+            lanes = int(dut.phy_tx_lane_en.value)
+            width = int(dut.tx_width.value)
+            if lanes != lanes_before:
+                assert phase_before == 0, f"lane enables {lanes:#x} from word {phase_before} of a sequence"
+            if width != width_before:
+                assert phase_before == SEQUENCE_WORDS - 1, f"width {width} from word {phase_before} of a sequence"
+            phase_before = count % SEQUENCE_WORDS if bench.strobes != count else None
+            lanes_before = lanes
+            width_before = width
+        assert bench.state() == TRAIN and bench.events["link_down"] == round_index + 1
+        assert int(dut.tx_width.value) == new and int(dut.phy_tx_lane_en.value) == lane_mask(new)
+        assert int(dut.tx_train.value) == lane_mask(new)
+
+        bench.force = {}
+        peer.reset()
+        await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE after link-down")
+        await bench.run(20)
+
+
 # ============================================================================
 # Low-power idle
 # ============================================================================
