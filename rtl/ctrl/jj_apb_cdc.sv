@@ -34,9 +34,9 @@ module jj_apb_cdc
   // APB side
   // ==========================================================================
   // A four-phase handshake carries one access at a time. Address, data and
-  // direction are held in registers from the rise of req until its fall, and
-  // the read data from the rise of ack until the next access, so only req,
-  // ack and the core ready flag pass through synchronizers.
+  // direction are held from the rise of req and the read data from the rise
+  // of ack, each until the next access, so only req, ack and the core ready
+  // flag pass through synchronizers.
 
   typedef enum logic [1:0] {
     APB_IDLE = 2'd0,
@@ -55,6 +55,7 @@ module jj_apb_cdc
   logic                           core_ready_apb;
   logic       [             31:0] rdata_q;
   logic                           access;
+  logic                           start;
 
   jj_sync #(
       .WIDTH (2),
@@ -87,13 +88,23 @@ module jj_apb_cdc
     end
   end
 
+  assign start = access && !core_rst_apb && core_ready_apb && !ack_apb;
+
+  // The access fields are data qualified by req and have no reset. An APB
+  // reset drops req while the core can still take a request that it has
+  // already seen, and the core then reads these flops for a few cycles.
+  always_ff @(posedge apb_clk) begin
+    if (!apb_rst && apb_state == APB_IDLE && start) begin
+      addr_q  <= paddr;
+      wdata_q <= pwdata;
+      write_q <= pwrite;
+    end
+  end
+
   always_ff @(posedge apb_clk) begin
     if (apb_rst) begin
       apb_state <= APB_IDLE;
       req       <= 1'b0;
-      addr_q    <= '0;
-      wdata_q   <= '0;
-      write_q   <= 1'b0;
       prdata    <= '0;
       pslverr   <= 1'b0;
     end else begin
@@ -103,12 +114,9 @@ module jj_apb_cdc
             apb_state <= APB_DONE;
             prdata    <= '0;
             pslverr   <= 1'b1;
-          end else if (access && !core_rst_apb && core_ready_apb && !ack_apb) begin
+          end else if (start) begin
             apb_state <= APB_WAIT;
             req       <= 1'b1;
-            addr_q    <= paddr;
-            wdata_q   <= pwdata;
-            write_q   <= pwrite;
           end
         end
         APB_WAIT: begin

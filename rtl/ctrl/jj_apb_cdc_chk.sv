@@ -94,8 +94,11 @@ module jj_apb_cdc_chk
       acc_valid
   ));
 
+  // The core reset asserts between two edges, so the access of that cycle
+  // can still show at the first edge in reset, where every register takes
+  // the reset first. The check starts at the edge after it.
   no_access_in_reset :
-  assert property (@(posedge clk) core_armed_q && rst |-> !acc_valid);
+  assert property (@(posedge clk) core_reset_seen && $past(core_reset_seen && rst) |-> !acc_valid);
 
   // ==========================================================================
   // Transfers against core accesses
@@ -103,11 +106,43 @@ module jj_apb_cdc_chk
   // Each transfer that completes without error made exactly one core
   // access, with the fields of the transfer, and returns the read data of
   // that access. The access count runs from the first core reset on, and
-  // the transfer count takes it over at every reset and every error.
+  // the transfer count takes it over at every reset and every error. A core
+  // access after an APB reset carries the fields of the transfer that raised
+  // req, whatever the bus shows by then.
 
-  logic [ 1:0] accesses;
-  logic [ 1:0] completions;
-  logic [31:0] read_data;
+  logic [              1:0] accesses;
+  logic [              1:0] completions;
+  logic [             31:0] read_data;
+
+  logic                     request_q;
+  logic                     bus_write_q;
+  logic [REG_ADDR_BITS-1:0] bus_addr_q;
+  logic [             31:0] bus_wdata_q;
+  logic                     transfer_write_q;
+  logic [REG_ADDR_BITS-1:0] transfer_addr_q;
+  logic [             31:0] transfer_wdata_q;
+  logic                     request_rise;
+  logic                     transfer_write;
+  logic [REG_ADDR_BITS-1:0] transfer_addr;
+  logic [             31:0] transfer_wdata;
+
+  // Fields of the transfer that raised req
+  always_ff @(posedge apb_clk) begin
+    request_q   <= req;
+    bus_write_q <= pwrite;
+    bus_addr_q  <= paddr;
+    bus_wdata_q <= pwdata;
+    if (request_rise) begin
+      transfer_write_q <= bus_write_q;
+      transfer_addr_q  <= bus_addr_q;
+      transfer_wdata_q <= bus_wdata_q;
+    end
+  end
+
+  assign request_rise   = req && !request_q;
+  assign transfer_write = request_rise ? bus_write_q : transfer_write_q;
+  assign transfer_addr  = request_rise ? bus_addr_q : transfer_addr_q;
+  assign transfer_wdata = request_rise ? bus_wdata_q : transfer_wdata_q;
 
   always_ff @(posedge clk) begin
     if (!core_reset_seen) begin
@@ -136,7 +171,8 @@ module jj_apb_cdc_chk
 
   access_fields :
   assert property (@(posedge clk) disable iff (rst || !core_armed_q)
-      acc_valid |-> acc_write == pwrite && acc_addr == paddr && acc_wdata == pwdata);
+      acc_valid |-> acc_write == transfer_write && acc_addr == transfer_addr &&
+      acc_wdata == transfer_wdata);
 
 endmodule
 

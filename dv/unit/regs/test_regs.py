@@ -9,7 +9,7 @@ import sys
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from jj_regmap import read_table
@@ -29,6 +29,7 @@ CREDITS_MAX = 1020
 EVENTS = 14
 ENGINES = 10
 TIMEOUT_CYCLES = 200
+TRIALS = 60
 
 
 # ============================================================================
@@ -110,7 +111,8 @@ class RegsBench:
         dut.apb_rst_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.core_clk, CORE_PERIOD_NS, unit="ns").start())
-        cocotb.start_soon(Clock(dut.apb_clk, APB_PERIOD_NS, unit="ns").start())
+        self.apb_clock = Clock(dut.apb_clk, APB_PERIOD_NS, unit="ns")
+        self.apb_clock.start()
         for name in ("int_event", "event_count", "engine_en", "replay_bank_en", "rob_bank_en",
                      "link_state", "tx_width", "rx_width", "peer_depth", "tx_fatal", "width_busy",
                      "switch_status", "credit_held", "lane_fault"):
@@ -128,6 +130,14 @@ class RegsBench:
         dut.apb_rst_n.value = 1
         await ClockCycles(dut.apb_clk, 4)
 
+    async def set_apb_period(self, period_ps):
+        """Restart the APB clock at a new period, at a rising edge so that no
+        phase is cut short."""
+        await RisingEdge(self.dut.apb_clk)
+        self.apb_clock.stop()
+        self.apb_clock = Clock(self.dut.apb_clk, period_ps, unit="ps")
+        self.apb_clock.start()
+
     async def read(self, address, error=False):
         return await self.apb.read(address, error_expected=error)
 
@@ -140,9 +150,11 @@ class RegsBench:
         assert value == self.model.values[name], \
             f"{name} at {address:#05x}: read {value:#010x}, expected {self.model.values[name]:#010x}"
 
-    async def manual(self, address, write=False, data=0, during=None):
+    async def manual(self, address, write=False, data=0, during=None, after=None):
         """One APB access driven by hand, with an optional coroutine started
-        in its access phase. Returns (completed, read data, slave error)."""
+        in its access phase. The bus is zero after the transfer, or random
+        values from the generator after. Returns (completed, read data, slave
+        error)."""
         dut = self.dut
         await RisingEdge(dut.apb_clk)
         dut.apb_psel.value = 1
@@ -165,9 +177,9 @@ class RegsBench:
         await RisingEdge(dut.apb_clk)
         dut.apb_psel.value = 0
         dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-        dut.apb_paddr.value = 0
-        dut.apb_pwdata.value = 0
+        dut.apb_pwrite.value = after.randrange(2) if after else 0
+        dut.apb_paddr.value = after.getrandbits(12) if after else 0
+        dut.apb_pwdata.value = after.getrandbits(32) if after else 0
         return result
 
 
@@ -497,6 +509,115 @@ async def apb_reset_alone(dut):
     while not int(dut.apb_rst_n.value):
         await RisingEdge(dut.apb_clk)
     assert await bench.read(0x048) in (0x40, 0x33)
+
+
+async def count_accesses(dut, accesses):
+    """Count the core accesses, sampled in the middle of each core cycle."""
+    while True:
+        await FallingEdge(dut.core_clk)
+        accesses[0] += int(dut.acc_valid.value)
+
+
+@cocotb.test()
+async def apb_reset_in_write(dut):
+    """An APB reset asserted between edges while a write to WIDTH_THRESH
+    waits in its access phase, at APB periods of 3 to 11 ns. The master drops
+    the transfer and puts other values on the bus. The write takes effect if
+    the core domain took its request and has no effect otherwise, and no other
+    register changes."""
+    bench = RegsBench(dut, 9)
+    await bench.start()
+    rng = bench.rng
+    model = bench.model
+    for name, data in (("CTRL", 0x201), ("INT_ENABLE", 0x5), ("IDLE_TIME", 0x999)):
+        await bench.write(model.table[name]["address"], data)
+        model.write(name, data)
+    address = model.table["WIDTH_THRESH"]["address"]
+    accesses = [0]
+    cocotb.start_soon(count_accesses(dut, accesses))
+    taken_after_reset = 0
+
+    for _ in range(TRIALS):
+        period_ps = 2 * rng.randint(1500, 5500)
+        await bench.set_apb_period(period_ps)
+        data = 0x6000 | rng.randrange(256)
+        if data == model.values["WIDTH_THRESH"]:
+            data ^= 0x1
+        before = accesses[0]
+        released = Event()
+        ready_in_reset = []
+        reset_at = []
+
+        async def apb_reset():
+            await ClockCycles(dut.core_clk, rng.randint(0, 7), rising=False)
+            await Timer(rng.randint(1, CORE_PERIOD_NS * 500 - 1), unit="ps")
+            dut.apb_rst_n.value = 0
+            reset_at.append(accesses[0])
+            for _ in range(rng.randint(3, 12)):
+                await FallingEdge(dut.apb_clk)
+                ready_in_reset.append(int(dut.apb_pready.value))
+            await Timer(rng.randint(1, period_ps // 2 - 1), unit="ps")
+            dut.apb_rst_n.value = 1
+            released.set()
+
+        done, _, error = await bench.manual(address, write=True, data=data, during=apb_reset,
+                                            after=bench.rng)
+        await released.wait()
+        await ClockCycles(dut.apb_clk, 2)
+
+        # The host's idle bus, which it expects before each transfer
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = 0
+        dut.apb_pwdata.value = 0
+        assert not any(ready_in_reset), "apb_pready must stay low in APB reset"
+        assert not (done and error), "a write completed with PSLVERR"
+
+        taken = accesses[0] - before
+        assert taken <= 1, f"{taken} core accesses for one transfer"
+        if taken:
+            model.write("WIDTH_THRESH", data)
+        taken_after_reset += int(not done and accesses[0] > reset_at[0])
+        value = await bench.read(address)
+        assert value == model.values["WIDTH_THRESH"], \
+            f"WIDTH_THRESH {value:#06x} after a write of {data:#06x} cut by an APB reset at " \
+            f"{period_ps} ps, core access {'taken' if taken else 'not taken'}"
+
+    dut._log.info("%d of %d writes taken by the core after the APB reset", taken_after_reset, TRIALS)
+    assert taken_after_reset > 0, "no write reached the core after the APB reset asserted"
+    for name in ("CTRL", "INT_ENABLE", "IDLE_TIME", "INT_STATUS"):
+        await bench.check(name)
+
+
+@cocotb.test()
+async def core_reset_at_access(dut):
+    """A core reset asserted between the two core edges of the cycle in
+    which the core side presents a write to WIDTH_THRESH. The transfer ends
+    with PSLVERR and the register keeps its reset value."""
+    bench = RegsBench(dut, 10)
+    await bench.start()
+    rng = bench.rng
+    address = bench.model.table["WIDTH_THRESH"]["address"]
+    reset_value = bench.model.reset_value("WIDTH_THRESH")
+    for _ in range(8):
+        async def core_reset():
+            while True:
+                await RisingEdge(dut.core_clk)
+                await ReadOnly()
+                if int(dut.acc_valid.value):
+                    break
+            await Timer(rng.randint(1, CORE_PERIOD_NS * 1000 - 1), unit="ps")
+            dut.core_rst_n.value = 0
+
+        done, _, error = await bench.manual(address, write=True, data=0x6000 | rng.randrange(256),
+                                            during=core_reset)
+        assert done and error, "a write cut by a core reset must end with PSLVERR"
+        await ClockCycles(dut.core_clk, rng.randint(2, 10))
+        await FallingEdge(dut.core_clk)
+        dut.core_rst_n.value = 1
+        await ClockCycles(dut.core_clk, 2)
+        done, data, error = await bench.manual(address)
+        assert done and not error
+        assert data == reset_value, f"WIDTH_THRESH {data:#06x} after a core reset"
 
 
 # ============================================================================
