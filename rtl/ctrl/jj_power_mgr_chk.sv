@@ -162,7 +162,7 @@ module jj_power_mgr_chk
   ) & tx_mask) == tx_mask);
 
   lanes_off_in_reset :
-  assert property (armed_q && $past(rst) |-> phy_tx_lane_en == '0);
+  assert property (reset_seen && $past(reset_seen && rst) |-> phy_tx_lane_en == '0);
 
 endmodule
 

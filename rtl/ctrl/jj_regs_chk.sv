@@ -44,7 +44,7 @@ module jj_regs_chk #(
   ) & ~int_status) == '0);
 
   irq_low_after_reset :
-  assert property (armed_q && $past(rst) |-> !irq && int_status == '0);
+  assert property (reset_seen && $past(reset_seen && rst) |-> !irq && int_status == '0);
 
 endmodule
 
