@@ -746,13 +746,33 @@ class Direction:
         # Lanes shown down at the far PHY while their words still pass
         self.reported_down = set()
 
+        # Called with (cycle, words, lane_en) at every strobe, before the tap
+        # and the lane losses of that strobe
+        self.watchers = []
+
     def set_skew(self, skews):
         """skews: list of (words, bit offset) per lane, words 0 to 8."""
         self.skew_values = list(skews)
         self.skews = [LaneDelay(self.rng, words, offset) for words, offset in skews]
 
-    def lane_down(self, lane, cycles):
-        self.down[lane] = cycles
+    def lane_down(self, lane, cycles, back=0):
+        """phy_rx_lane_up of lane low at the far PHY for cycles cycles, with
+        random words in place of its own.
+
+        back places the fall that many cycles earlier, on words already on
+        the line, up to the line delay, so that a loss can precede an event
+        that the transmitter shows only later. The tap has taken those words
+        already, so back must cover training words only.
+        """
+        back = min(back, cycles, len(self.line))
+        for position in range(len(self.line) - back, len(self.line)):
+            valid, words, lanes, wake = self.line[position]
+            if words is not None:
+                words = list(words)
+                words[lane] = self.rng.getrandbits(WORD_BITS)
+            self.line[position] = (valid, words, lanes & ~(1 << lane), wake)
+        if cycles > back:
+            self.down[lane] = cycles - back
 
     def hold_lane(self, lane, held=True):
         """A held lane never gains lock at the far PHY."""
@@ -803,6 +823,8 @@ class Direction:
         if strobe:
             self.words_taken += 1
             self._follow_enables(tx_lane_en)
+            for watcher in list(self.watchers):
+                watcher(cycle, tx_words, tx_lane_en)
             garbage = {lane: self.rng.getrandbits(WORD_BITS) for lane in self.down}
             for lane in self.held:
                 garbage.setdefault(lane, self.rng.getrandbits(WORD_BITS))
