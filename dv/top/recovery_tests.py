@@ -35,13 +35,17 @@ SHORT_LOSS = 4
 LONG_LOSS = 12
 
 # Cycles from the fall to the far end's first flit word on the line. 7
-# puts the fall in the last sequence, and 13 puts it in the seventh of 8
-# with the lane up again only after the last training word.
+# puts the fall in the last sequence. 11 and 13 put it one and one and a
+# half sequences back, with a loss of 12 cycles ending only after the last
+# training word, so that more far training words pass after the fall.
 LAST_SEQUENCE_BACK = 7
+INIT_BACK = 11
 WAKE_BACK = 13
 
-# PHY lock time of the lanes into the end that must align last
+# PHY lock time of the lanes into the end that must align last in a wake,
+# and the lock of lane 0 into b after a has aligned in TRAIN
 LATE_LOCK = 40
+HOLD_AFTER_ALIGNED = 3 * 9
 
 RESET_CYCLES = 10
 LINK_EN_GAP = 50
@@ -136,6 +140,14 @@ def first_reaction(env, name, since):
         if decode_msg(record.header["msg"])[0] == "RETRAIN":
             cycles.append(record.first_cycle)
     return min(cycles, default=None)
+
+
+def log_trainings(env, since):
+    for name in "ab":
+        runs = [(run["cycle"], run["live"], run["aligned_at"], sum(sequence["aligned"] for sequence in run["sequences"]),
+                 run["end"]) for run in env.directions[name].tap.trainings if run["cycle"] >= since]
+        env.dut._log.info("%s->%s training runs (start, LIVE, ALIGNED from, ALIGNED sequences, end): %s", name,
+                          env.far(name), runs)
 
 
 class FirstDone:
@@ -395,11 +407,11 @@ async def late_loss_wake(dut):
 @cocotb.test(timeout_time=40000, timeout_unit="us")
 async def lane_fall_first_flit(dut):
     """The end that completes its training first, and has sent its first
-    flit, loses one receive lane other than lane 0 during the far end's
-    last training sequence: 4 cycles after a retrain that b requests
+    flit, loses one receive lane other than lane 0 so late in the far end's
+    training that the lane cannot realign before it ends: 4 cycles after a retrain that b requests
     (JJ_AFTER retrain), 12 cycles after a wake with the receive lanes of a
-    locking late (wake), 12 cycles in INIT after TRAIN with the receive
-    lanes of b locking late (train). The end must start a retrain within
+    locking late (wake), 12 cycles in INIT after TRAIN with lane 0 into b
+    locking only after a has aligned (train). The end must start a retrain within
     the reaction limit of the fall. In INIT the far end still sends LIVE =
     0, so that retrain ends in a link-down and a new TRAIN."""
     after = option("JJ_AFTER", "retrain")
@@ -407,17 +419,23 @@ async def lane_fall_first_flit(dut):
     ports = PortWatch(env)
     lane = env.rng.randrange(1, env.lanes)
     loss = SHORT_LOSS if after == "retrain" else LONG_LOSS
-    first = FirstDone(env, lane, loss, LAST_SEQUENCE_BACK)
+    first = FirstDone(env, lane, loss, INIT_BACK if after == "train" else LAST_SEQUENCE_BACK)
     base = {"a": 0, "b": 0}
     trickle = None
     if after == "train":
-        env.directions["a"].lock_cycles = LATE_LOCK
+        held = env.directions["a"]
+        held.hold_lane(0)
         first.arm(0, 0)
         since = 0
         await env.start()
         await set_limits(env)
         env.offer("a", 20)
         env.offer("b", 20)
+
+        # b cannot align before its lane 0 locks, so a completes first
+        await wait_for(env, lambda: any(run["aligned_at"] for run in held.tap.trainings), TRAIN_LIMIT)
+        await env.cycles(HOLD_AFTER_ALIGNED)
+        held.hold_lane(0, False)
     else:
         await power_link_up(env)
         await set_limits(env)
@@ -488,6 +506,11 @@ async def lane_fall_first_flit(dut):
             problems.append(f"end {victim}: no link-down after the retrain in INIT")
         if not fresh:
             problems.append(f"end {victim}: no training with LIVE = 0 after the fall")
+        if problems:
+            later = first_reaction(env, victim, fall)
+            problems.append(f"end {victim}: first RETRAIN flit or training word "
+                            f"{'never' if later is None else f'{later - fall} cycles after the fall'}")
+        log_trainings(env, since)
         fail(problems)
         await finish_recovery(env, victim, INT_LINK_UP | INT_LINK_DOWN | INT_TRAIN_TIMEOUT | INT_RETRAIN
                               | INT_ERRORS)
@@ -495,6 +518,12 @@ async def lane_fall_first_flit(dut):
     await require_recovery(env, fall, base, problems)
     if trickle:
         trickle.stop()
+    if problems:
+        await wait_for(env, lambda: first_reaction(env, victim, fall) is not None, RECOVERY_LIMIT, poll=50)
+        later = first_reaction(env, victim, fall)
+        problems.append(f"end {victim}: first RETRAIN flit or training word "
+                        f"{'never' if later is None else f'{later - fall} cycles after the fall'}")
+    log_trainings(env, since)
     await fail_with_losses(env, problems)
     await finish_recovery(env, victim, INT_LINK_UP | INT_IDLE_ENTER | INT_IDLE_EXIT | INT_RETRAIN | INT_ERRORS)
 

@@ -228,6 +228,30 @@ def test_channel_maps_errors(width):
     assert corrupted > 5
 
 
+@pytest.mark.parametrize("back", [0, 5, 8])
+def test_channel_lane_loss_on_the_line(back):
+    lanes, delay, cycles, lane = 4, 8, 12, 2
+    direction = Direction(lanes, random.Random(back), delay=delay)
+    source = LaneWords(lanes, lanes, lambda: 0, training_words=64)
+    called = []
+    direction.watchers.append(lambda cycle, words, lane_en: called.append(cycle))
+    downs = []
+    for cycle in range(60):
+        if cycle == 30:
+            direction.lane_down(lane, cycles, back)
+        _, _, lanes_up, _ = direction.step(cycle, 1, source.step(), (1 << lanes) - 1, 0)
+        downs.append(not (lanes_up >> lane) & 1)
+        if cycle >= delay:
+            assert lanes_up | (1 << lane) == (1 << lanes) - 1
+    assert called == list(range(60))
+
+    # A word leaves the line delay cycles after the step that took it, and
+    # the loss starts back words before the call
+    low = [cycle for cycle, down in enumerate(downs) if down and cycle >= delay]
+    first = 30 + delay - back
+    assert low == list(range(first, first + cycles))
+
+
 # ============================================================================
 # Two model ends through the channel
 # ============================================================================
