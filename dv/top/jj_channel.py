@@ -309,7 +309,9 @@ class ErrorPlan:
     flit and makes the flit uncorrectable when it returns true. rewrite,
     when set, is called with the header of every flit that no other entry
     has chosen, and a header that it returns replaces the sent one with the
-    CRC and parity made good, as if the far end had sent it.
+    CRC and parity made good, as if the far end had sent it. alter, when
+    set, is called in the same way, and an error vector that it returns is
+    applied as it stands.
     """
 
     symbol_prob: float = 0.0
@@ -321,10 +323,11 @@ class ErrorPlan:
     enabled: bool = True
     forced_header: object = None
     rewrite: object = None
+    alter: object = None
 
     def active(self):
         return self.enabled and (self.symbol_prob or self.bit_rate or self.burst_prob or self.forced
-                                 or self.forced_seq or self.rewrite)
+                                 or self.forced_seq or self.rewrite or self.alter)
 
 
 # Two symbol errors in codeword 0 (bytes 8 and 10) with syndromes that do not
@@ -453,6 +456,7 @@ class WireTap:
         self.switch_width = 0
         self.switches = []
         self.mask_flits = 0
+        self.mask_run = 0
 
         # Training sequences per lane since its enable, in word slots, and
         # the marks of its last enable with the flit count at its disable
@@ -468,6 +472,8 @@ class WireTap:
         self.open_sequence = None
 
     def reset(self):
+        self.mask_flits += self.mask_run
+        self.mask_run = 0
         self.framed = False
         self.word_index = 0
         self.words = []
@@ -491,6 +497,10 @@ class WireTap:
             new = plan.rewrite(header)
             if new is not None and new != header:
                 return header_rewrite(header, new)
+        if plan.alter is not None:
+            error = plan.alter(header)
+            if error:
+                return error
         error = 0
         rng = self.rng
         if plan.symbol_prob and rng.random() < plan.symbol_prob:
@@ -546,6 +556,7 @@ class WireTap:
                     listener(lane0["live"])
             self._follow_training(cycle, lane0)
             self.training_seen += 1
+            self.mask_run = 0
             self.wcount_base = (self.strobes, lane0["wcount"])
             self.switch_at = None
             self.width = WIDTH_OF_CODE.get(lane0["width"], 0)
@@ -600,12 +611,16 @@ class WireTap:
             for lane in range(width):
                 flit |= plain[lane] << (WORD_BITS * (index * width + lane))
         # Word slots of scrambler mask alone (section 5.5) are no flit, but
-        # the far receiver frames them and fails them on the CRC
+        # the far receiver frames them and fails them on the CRC. They are
+        # counted once a flit or a lane stop follows them, because a run
+        # that leads into training words is allowed.
         if flit == 0:
-            self.mask_flits += 1
+            self.mask_run += 1
             self.words = []
             self.word_index = 0
             return
+        self.mask_flits += self.mask_run
+        self.mask_run = 0
         # Lane marks as they stood at the first word slot, because a retrain
         # can disable returning lanes before the flit ends
         record = WireFlit(self.count, flit, width, self.first_cycle, cycle, self.flit_error,

@@ -6,7 +6,7 @@ from collections import deque
 from dataclasses import dataclass
 
 from jj_channel import (CODE_OF_WIDTH, WIDTH_OF_CODE, WORD_MASK, FecOutcome, header_fields, scrambler_seed,
-                        scrambler_step, training_word)
+                        scrambler_step, training_fields, training_word)
 
 # ============================================================================
 # Framing constants
@@ -494,6 +494,7 @@ class CreditLedger:
         self.advertised = list(advertised)
         self.held = [0] * classes
         self.released = [0] * classes
+        self.released_total = [0] * classes
         self.errors = []
 
     def link_up(self):
@@ -508,6 +509,7 @@ class CreditLedger:
         assert credits <= self.held[cls]
         self.held[cls] -= credits
         self.released[cls] += credits
+        self.released_total[cls] += credits
 
     def check_available(self, available):
         for cls in range(self.classes):
@@ -521,6 +523,113 @@ class CreditLedger:
         """Available credits once every packet is delivered and released."""
         returned = self.advertised[cls] + self.released[cls]
         return 4 * (returned // 4) - self.released[cls]
+
+
+# ============================================================================
+# Header stamp and lane enables of one transmitter
+# ============================================================================
+
+
+class StampMonitor:
+    """ACK order and CREDIT grants in the headers of one direction.
+
+    ACK never decreases from one wire flit to the next, across a training
+    with LIVE = 1 as well, because the receiver state is kept. Only the
+    sender's training with LIVE = 0 starts it again. The CREDIT values of a
+    class, taken as the far transmitter takes them (section 4.4), never
+    grant more than the advertised maximum plus the credits that the
+    sender's transaction layer has released since that training.
+    """
+
+    def __init__(self, name, classes, ledger):
+        self.name = name
+        self.classes = classes
+        self.ledger = ledger
+        self.errors = []
+        self.last_ack = None
+        self.last_index = None
+        self.value = {}
+        self.granted = [0] * classes
+        self.base = list(ledger.released_total)
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
+    def epoch(self, live):
+        if live:
+            return
+        self.last_ack = None
+        self.value = {}
+        self.granted = [0] * self.classes
+        self.base = list(self.ledger.released_total)
+
+    def flit(self, record):
+        if not record.sealed:
+            return
+        header = header_fields(record.flit)
+
+        # ACK order
+        ack = header["ack"]
+        if self.last_ack is not None and distance(ack, self.last_ack) > SEQ_MOD // 2:
+            self.error(f"wire flit {record.index}: ACK {ack:#05x} after ACK {self.last_ack:#05x} of wire flit "
+                       f"{self.last_index}, with no training of LIVE = 0 between them (header "
+                       f"{record.flit & 0xFFFFFFFF:#010x})")
+        self.last_ack, self.last_index = ack, record.index
+
+        # CREDIT grants
+        kind, fields = decode_msg(header["msg"])
+        if kind != "CREDIT" or fields["cls"] >= self.classes:
+            return
+        cls, value = fields["cls"], fields["value"]
+        if cls in self.value:
+            self.granted[cls] += 4 * ((value - self.value[cls]) % 256)
+        else:
+            self.granted[cls] = 4 * value
+        previous = self.value.get(cls)
+        self.value[cls] = value
+        returned = CREDITS_MAX + self.ledger.released_total[cls] - self.base[cls]
+        if self.granted[cls] > returned:
+            self.error(f"wire flit {record.index}: CREDIT class {cls} value {value} after {previous} grants "
+                       f"{self.granted[cls]} credits since the last training with LIVE = 0, but at most "
+                       f"{returned} can have been returned")
+            self.granted[cls] = returned
+
+
+class LaneMonitor:
+    """Lane enables of one transmitter against the flit framing on its lanes.
+
+    A lane that carries a flit stays enabled until the flit ends, and
+    training words start only where no flit is partly sent (sections 2.5
+    and 5.5). A stop of every lane is exempt, because LINK_EN = 0 and a
+    core reset may cut a flit.
+    """
+
+    def __init__(self, name, tap):
+        self.name = name
+        self.tap = tap
+        self.errors = []
+        self.enabled = 0
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
+    def strobe(self, cycle, words, lane_en):
+        """One word slot, before the tap takes its words."""
+        tap = self.tap
+        previous, self.enabled = self.enabled, lane_en
+        inside = tap.framed and tap.word_index != 0
+        if not inside or not lane_en & 1:
+            return
+        width_mask = (1 << tap.width) - 1
+        stopped = previous & ~lane_en & width_mask
+        if stopped:
+            self.error(f"cycle {cycle}: lane enables {previous:#x} to {lane_en:#x} in word {tap.word_index} of "
+                       f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
+        elif training_fields(words[0]) is not None:
+            self.error(f"cycle {cycle}: training word on lane 0 in word {tap.word_index} of "
+                       f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
 
 
 # ============================================================================

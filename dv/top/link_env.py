@@ -15,8 +15,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 
 import jj_cover
 from jj_channel import DEFAULT_DELAY, Direction, ErrorPlan, join_lanes, split_lanes
-from jj_link_model import (BEAT_SLOTS, CREDIT_RELEASE_MAX, BeatCutter, CreditLedger, PacketSource,
-                           Scoreboard, WireChecker, payload_slots)
+from jj_link_model import (BEAT_SLOTS, CREDIT_RELEASE_MAX, BeatCutter, CreditLedger, LaneMonitor, PacketSource,
+                           Scoreboard, StampMonitor, WireChecker, payload_slots)
 
 CORE_PERIOD_PS = 1876
 APB_PERIOD_PS = 5334
@@ -187,6 +187,10 @@ class LinkEnv:
         self.checkers = {name: WireChecker(f"{name}->{self.far(name)}", classes, window) for name in "ab"}
         self.boards = {name: Scoreboard(f"{name}->{self.far(name)}", classes) for name in "ab"}
         self.ledgers = {name: CreditLedger(classes, [1020] * classes) for name in "ab"}
+        self.stamps = {name: StampMonitor(f"{name}->{self.far(name)}", classes, self.ledgers[self.far(name)])
+                       for name in "ab"}
+        self.lane_checks = {name: LaneMonitor(f"{name}->{self.far(name)}", self.directions[name].tap)
+                            for name in "ab"}
         weights = None
         if classes_used is not None:
             weights = [1 if cls in classes_used else 0 for cls in range(classes)]
@@ -310,9 +314,12 @@ class LinkEnv:
         checker = self.checkers[name]
         far_checker = self.checkers[self.far(name)]
 
+        stamp = self.stamps[name]
+
         def heard(record):
             new_before = checker.new_count
             checker.flit(record)
+            stamp.flit(record)
             if not (record.corrupted and record.outcome.crc_fail):
                 far_checker.far_header(record.header)
             if self.track_latency and checker.new_count != new_before:
@@ -327,6 +334,7 @@ class LinkEnv:
         # accepted before may be lost, and every later one must arrive.
         def training(live):
             self.checkers[name].epoch(live)
+            self.stamps[name].epoch(live)
             if not live:
                 self.ledgers[name].link_up()
                 self.boards[name].allow_loss_before(self.ends[name].packets_accepted)
@@ -359,6 +367,7 @@ class LinkEnv:
                 if strobe:
                     lane_en = int(end.sig["phy_tx_lane_en"].value)
                     words = split_lanes(int(end.sig["phy_tx_data"].value), self.lanes)
+                    self.lane_checks[name].strobe(cycle, words, lane_en)
                 wake = int(end.sig["phy_wake_req"].value)
                 valid, out, far_lanes, far_wake = self.directions[name].step(cycle, strobe, words, lane_en, wake)
                 if valid:
@@ -489,6 +498,7 @@ class LinkEnv:
         problems = list(self.errors)
         for name in "ab":
             problems += self.boards[name].errors + self.checkers[name].errors + self.ledgers[name].errors
+            problems += self.stamps[name].errors + self.lane_checks[name].errors
         assert not problems, "\n".join(problems[:30])
 
     async def settle(self, cycles=None):

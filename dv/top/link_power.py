@@ -244,7 +244,8 @@ class PowerEnv(LinkEnv):
     def drop_findings(self):
         self.errors.clear()
         for name in "ab":
-            for monitor in (self.boards[name], self.checkers[name], self.ledgers[name], self.widths[name]):
+            for monitor in (self.boards[name], self.checkers[name], self.ledgers[name], self.widths[name],
+                            self.stamps[name], self.lane_checks[name]):
                 monitor.errors.clear()
             self.masks_reported[name] = self.directions[name].tap.mask_flits
         self.idle.errors.clear()
