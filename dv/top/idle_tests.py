@@ -378,6 +378,81 @@ async def idle_retry_cross(dut):
 
 
 # ============================================================================
+# Headers of the responder
+# ============================================================================
+
+# Rule 2 of the header stamp: a class due after 15 counted headers without
+# its CREDIT
+ROTATION_DUE = 15
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def idle_ack_headers(dut):
+    """b requests idle on a quiet link and a answers. From a's first
+    IDLE_ACK until b's lanes go quiet at a, every header of a carries
+    IDLE_ACK except the CREDIT that rule 2 of the header stamp takes for
+    a class due in the rotation. No CREDIT value changes and no RETRY is
+    pending, so rules 1, 3, 4 and 6 never apply."""
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env)
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await env.drain()
+    await env.cycles(200)
+
+    last_credit = {}
+    values = {}
+    headers = []
+    window = {"quiet": None}
+
+    def heard(record, kind, fields):
+        if kind == "IDLE_ACK" or headers:
+            due = None
+            if len(last_credit) == env.classes:
+                oldest = min(last_credit, key=last_credit.get)
+                if record.index - last_credit[oldest] - 1 >= ROTATION_DUE:
+                    due = oldest
+            headers.append((record, kind, fields, due, dict(values)))
+        if kind == "CREDIT":
+            last_credit[fields["cls"]] = record.index
+            values[fields["cls"]] = fields["value"]
+    env.hooks["a"].append(heard)
+
+    def quiet(cycle):
+        if headers and window["quiet"] is None and not int(env.ends["a"].sig["phy_rx_lane_up"].value):
+            window["quiet"] = cycle
+    env.sample(quiet)
+
+    await idle_setup(env, "b")
+    await sleep_both(env)
+    env.hooks["a"].remove(heard)
+    assert headers, "end a sent no IDLE_ACK"
+    assert window["quiet"] is not None, "the lanes of end b never went quiet at end a"
+
+    # Headers stamped while the requester's lanes still ran
+    counted = [entry for entry in headers if entry[0].first_cycle < window["quiet"]]
+    problems = []
+    tally = {"IDLE_ACK": 0, "CREDIT": 0, "other": 0, "due": 0}
+    for record, kind, fields, due, before in counted:
+        tally[kind if kind in ("IDLE_ACK", "CREDIT") else "other"] += 1
+        tally["due"] += int(due is not None)
+        if kind == "RETRY" or (kind == "CREDIT" and before.get(fields["cls"]) != fields["value"]):
+            problems.append(f"wire flit {record.index}: {kind} {fields}, so the case does not hold")
+        elif due is not None and (kind != "CREDIT" or fields["cls"] != due):
+            problems.append(f"wire flit {record.index}: {kind} {fields}, rule 2 takes CREDIT class {due}")
+        elif due is None and kind != "IDLE_ACK":
+            problems.append(f"wire flit {record.index}: {kind} {fields} where IDLE_ACK is due")
+    dut._log.info("end a: %d headers from its first IDLE_ACK to the quiet of b's lanes, %d IDLE_ACK, %d CREDIT, "
+                  "%d other, %d taken by rule 2", len(counted), tally["IDLE_ACK"], tally["CREDIT"], tally["other"],
+                  tally["due"])
+    assert not problems, f"{len(problems)} of {len(counted)} headers of end a:\n" + "\n".join(problems[:20])
+
+    env.offer("b", 10)
+    await wake_both(env)
+    await finish_idle(env)
+
+
+# ============================================================================
 # Retrain, reset and timeout around sleep
 # ============================================================================
 

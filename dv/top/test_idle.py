@@ -7,12 +7,13 @@ import pytest
 import link_build
 
 DEFAULT = dict(lanes=16, depth_a=256, depth_b=256, classes=4)
+SMALL = dict(lanes=4, depth_a=64, depth_b=64, classes=1)
 MODEL_CASES = ["model_idle_data_after_request", "model_idle_answer_data", "model_idle_ack_lost",
                "model_idle_cross_refused"]
 
 
-def run(testcase, **env):
-    link_build.run(testcase, **DEFAULT, module="idle_tests",
+def run(testcase, build=None, **env):
+    link_build.run(testcase, **(build or DEFAULT), module="idle_tests",
                    extra_env={key: str(value) for key, value in env.items()})
 
 
@@ -29,6 +30,12 @@ def test_idle_last_closing_lost(end):
 @pytest.mark.parametrize("case", MODEL_CASES)
 def test_idle_model_case(case):
     run("idle_model_case", JJ_CASE=case)
+
+
+# The responder repeats IDLE_ACK in every header that rules 1 to 4 leave free
+@pytest.mark.parametrize("build", [DEFAULT, SMALL], ids=["16-256-4", "4-64-1"])
+def test_idle_ack_headers(build):
+    run("idle_ack_headers", build)
 
 
 def test_idle_nak():
