@@ -599,9 +599,10 @@ class StampMonitor:
 class LaneMonitor:
     """Lane enables of one transmitter against the flit framing on its lanes.
 
-    A lane that carries a flit stays enabled until the flit ends, and
-    training words start only where no flit is partly sent (sections 2.5
-    and 5.5). A stop of every lane is exempt, because LINK_EN = 0 and a
+    Every lane of a flit's width is enabled in each of its word slots, a
+    lane that carries a flit stays enabled until the flit ends, and
+    training words start only where no flit is partly sent (sections 2.5,
+    5.1 and 5.5). A stop of every lane is exempt, because LINK_EN = 0 and a
     core reset may cut a flit.
     """
 
@@ -610,6 +611,7 @@ class LaneMonitor:
         self.tap = tap
         self.errors = []
         self.enabled = 0
+        self.dark = None
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -619,17 +621,36 @@ class LaneMonitor:
         """One word slot, before the tap takes its words."""
         tap = self.tap
         previous, self.enabled = self.enabled, lane_en
-        inside = tap.framed and tap.word_index != 0
-        if not inside or not lane_en & 1:
+        if not (tap.framed and lane_en & 1):
             return
-        width_mask = (1 << tap.width) - 1
-        stopped = previous & ~lane_en & width_mask
-        if stopped:
-            self.error(f"cycle {cycle}: lane enables {previous:#x} to {lane_en:#x} in word {tap.word_index} of "
-                       f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
-        elif training_fields(words[0]) is not None:
-            self.error(f"cycle {cycle}: training word on lane 0 in word {tap.word_index} of "
-                       f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
+        training = training_fields(words[0]) is not None
+        if tap.word_index:
+            stopped = previous & ~lane_en & ((1 << tap.width) - 1)
+            if stopped:
+                self.error(f"cycle {cycle}: lane enables {previous:#x} to {lane_en:#x} in word {tap.word_index} of "
+                           f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
+            elif training:
+                self.error(f"cycle {cycle}: training word on lane 0 in word {tap.word_index} of "
+                           f"{16 // tap.width} of wire flit {tap.count} at x{tap.width}")
+        if training:
+            return
+
+        # The tap changes width at the first word of a switch flit
+        width = tap.width
+        if tap.word_index == 0:
+            self.dark = None
+            if tap.switch_at == tap.count:
+                width = tap.switch_width
+        mask = (1 << width) - 1
+        if lane_en & mask != mask and self.dark is None:
+            self.dark = (cycle, lane_en, width)
+
+    def flit(self, record):
+        if self.dark is not None:
+            cycle, lane_en, width = self.dark
+            self.error(f"wire flit {record.index} at x{width} has a word on a disabled lane, lane enables "
+                       f"{lane_en:#x} at cycle {cycle}")
+            self.dark = None
 
 
 # ============================================================================

@@ -314,12 +314,13 @@ class LinkEnv:
         checker = self.checkers[name]
         far_checker = self.checkers[self.far(name)]
 
-        stamp = self.stamps[name]
+        stamp, lanes = self.stamps[name], self.lane_checks[name]
 
         def heard(record):
             new_before = checker.new_count
             checker.flit(record)
             stamp.flit(record)
+            lanes.flit(record)
             if not (record.corrupted and record.outcome.crc_fail):
                 far_checker.far_header(record.header)
             if self.track_latency and checker.new_count != new_before:
