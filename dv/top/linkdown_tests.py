@@ -13,7 +13,6 @@ from jj_link_model import ExpectedBeat, decode_msg, descriptor_valid, payload_sl
 from link_env import STATE_ACTIVE, STATE_NAMES, LinkEnv, Watchdog
 from link_power import PowerEnv, power_link_up
 
-INT_LINK_DOWN = 1 << 1
 INT_RX_FRAMING = 1 << 7
 INT_PROTOCOL = 1 << 8
 
