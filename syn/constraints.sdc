@@ -11,7 +11,8 @@
 set clk_period 1875.0
 set apb_period  10000.0
 
-# A unit has clk, the top level has core_clk and apb_clk
+# A unit has clk, the top level has core_clk and apb_clk, and the APB
+# crossing timed alone has clk and apb_clk
 if {[llength [get_ports -quiet core_clk]]} {
   set core_port core_clk
 } else {
@@ -21,11 +22,6 @@ create_clock -name core_clk -period $clk_period [get_ports $core_port]
 
 if {[llength [get_ports -quiet apb_clk]]} {
   create_clock -name apb_clk -period $apb_period [get_ports apb_clk]
-
-  # The two clocks are unrelated. Every crossing goes through the APB
-  # crossing's two-flop synchronizers and a handshake, so no path between
-  # them has a single-cycle relation to time.
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks apb_clk]
 }
 
 # ============================================================================
@@ -45,11 +41,12 @@ set output_max  0.30
 # (100 ps) would be no real receiver's requirement.
 set output_min  [expr {-0.01 * $clk_period}]
 
-# Ports of one direction that match any pattern (keep 1) or none (keep 0)
+# Ports of one direction whose name, without a bit index, matches any
+# pattern (keep 1) or none (keep 0)
 proc ports_matching {direction patterns keep} {
   set found {}
   foreach port [get_ports -quiet -filter "direction == $direction" *] {
-    set name [get_name $port]
+    regsub {\[[0-9]+\]$} [get_name $port] {} name
     set hit 0
     foreach pattern $patterns {
       if {[string match $pattern $name]} {
@@ -63,7 +60,17 @@ proc ports_matching {direction patterns keep} {
   return $found
 }
 
-set apb_ports    {apb_clk apb_p* apb_rst_n}
+# APB ports of the block, or of the APB crossing timed alone, where they
+# have no prefix and the resets come from synchronizers on apb_clk
+set apb_ports {apb_clk apb_p* apb_rst_n}
+if {![llength [get_ports -quiet core_clk]] && [llength [get_ports -quiet apb_clk]]} {
+  set apb_ports {apb_clk apb_rst core_rst_apb psel penable pwrite paddr pwdata prdata pready pslverr}
+  foreach name $apb_ports {
+    if {![llength [get_ports -quiet $name]]} {
+      error "constraints.sdc: the APB crossing has no port $name"
+    }
+  }
+}
 set apb_inputs   [ports_matching input [lrange $apb_ports 1 end] 1]
 set apb_outputs  [ports_matching output $apb_ports 1]
 set core_inputs  [ports_matching input [concat $apb_ports clk core_clk] 0]
@@ -131,14 +138,86 @@ if {[llength [get_clocks -quiet apb_clk]]} {
 }
 
 # ============================================================================
+# APB crossing
+# ============================================================================
+
+# Registers of a clock whose output net carries the name of a field or of
+# its alias, the crossing output that synthesis names the net after (acc_addr
+# for addr_q). A field that matches no register stops the run.
+proc field_registers {clock fields} {
+  set pins [all_registers -clock $clock -edge_triggered -output_pins]
+  set found {}
+  foreach {field alias} $fields {
+    set count 0
+    foreach pin $pins {
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq ""} {
+        continue
+      }
+      regsub {\[[0-9]+\]$} [get_full_name $net] {} name
+      if {[lindex [split $name /] end] in [list $field $alias]} {
+        lappend found [get_cells -of_objects $pin]
+        incr count
+      }
+    }
+    if {!$count} {
+      error "constraints.sdc: no register of $field on $clock in the APB crossing"
+    }
+  }
+  return $found
+}
+
+# Input ports and registers that a clock launches, less some registers
+proc launch_points {clock inputs excluded} {
+  set skip {}
+  foreach cell $excluded {
+    dict set skip [get_full_name $cell] 1
+  }
+  set found $inputs
+  foreach cell [all_registers -clock $clock -cells] {
+    if {![dict exists $skip [get_full_name $cell]]} {
+      lappend found $cell
+    }
+  }
+  return $found
+}
+
+# The two clocks are unrelated. Every crossing goes through the two-flop
+# synchronizers and handshake of the APB crossing, so every path between
+# them is false, except the paths of the held fields below. These are cut
+# by launch point rather than by a clock group, because a clock group also
+# removes a maximum delay between registers.
+#
+# addr_q, wdata_q and write_q are read by the core once req has passed its
+# synchronizer, and rdata_q by the APB side once ack has passed its own, so
+# these fields cross without one. Their delay is bounded to one core period,
+# half the shortest latency of the two-flop req synchronizer, so that every
+# bit has settled when it is read whatever the delay of req and ack, which
+# also bounds their skew against the handshake. The bound ignores clock
+# latency, because the two clock trees are unrelated. Hold is not checked,
+# because the fields do not change while they are read.
+set crossing_delay $clk_period
+
+if {[llength [get_clocks -quiet apb_clk]]} {
+  set request_fields [field_registers apb_clk {addr_q acc_addr wdata_q acc_wdata write_q acc_write}]
+  set read_fields    [field_registers core_clk {rdata_q rdata_q}]
+
+  set_false_path -from [launch_points apb_clk $apb_inputs $request_fields] -to [get_clocks core_clk]
+  set_false_path -from [launch_points core_clk $core_inputs $read_fields] -to [get_clocks apb_clk]
+
+  set_max_delay -ignore_clock_latency -from $request_fields -to [get_clocks core_clk] $crossing_delay
+  set_max_delay -ignore_clock_latency -from $read_fields -to [get_clocks apb_clk] $crossing_delay
+  set_false_path -hold -from $request_fields -to [get_clocks core_clk]
+  set_false_path -hold -from $read_fields -to [get_clocks apb_clk]
+}
+
+# ============================================================================
 # Drive and load
 # ============================================================================
 
-# Reset is one high-fanout net that layout buffers, so it is driven ideally
-# here. Every other input is driven by a two-fold buffer.
-set driven_inputs [ports_matching input [list apb_* clk core_clk rst] 0]
+# A unit reset (rst, and apb_rst of the APB crossing) is one high-fanout
+# net that layout buffers, so it is driven ideally here. Every other input
+# is driven by a two-fold buffer.
+set driven_inputs [ports_matching input {clk core_clk apb_clk rst apb_rst} 0]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
-if {[llength $apb_inputs]} {
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $apb_inputs
-}
 set_load 4.0 [all_outputs]
