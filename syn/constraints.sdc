@@ -35,6 +35,22 @@ set input_max   0.30
 set input_min   0.02
 set output_max  0.30
 
+# PORT_BUDGET times another split of the maximum delays, given as one share
+# of the period for both (0.50) or as input/output shares (0.40/0.60)
+if {[info exists ::env(PORT_BUDGET)] && $::env(PORT_BUDGET) ne ""} {
+  set shares [split $::env(PORT_BUDGET) /]
+  if {[llength $shares] == 1} {
+    lappend shares [lindex $shares 0]
+  }
+  foreach share $shares {
+    if {[llength $shares] != 2 || ![string is double -strict $share] || $share < 0.0 ||
+        $share >= 1.0} {
+      error "constraints.sdc: PORT_BUDGET is $::env(PORT_BUDGET), not a share or input/output shares"
+    }
+  }
+  lassign $shares input_max output_max
+}
+
 # The minimum output delay is the same 18.75 ps (1% of the core period) on
 # both clocks. It stands for the hold time and clock skew of the capturing
 # flop, which do not grow with a slower clock, so 1% of the APB period

@@ -95,6 +95,48 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -endpoin
     [register_name [lindex $pins end]] [register_name [lindex $pins 0]]]
 }
 
+# Worst setup path at each corner, as a WORST line with the corner, slack
+# and the start and end registers
+foreach corner {WC BC} {
+  set path_ends [find_timing_paths -path_delay max -scene $corner -group_path_count 1 \
+                   -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $path_ends]} {
+    set pins [path_pins [lindex $path_ends 0]]
+    puts [format "WORST %s %.1f %s %s" $corner [expr {[[lindex $path_ends 0] slack] * 1e12}] \
+      [register_name [lindex $pins end]] [register_name [lindex $pins 0]]]
+  }
+}
+
+# ============================================================================
+# Feedthroughs
+# ============================================================================
+
+# A path from an input port to an output port has the period less both
+# port delays. The FEEDTHROUGH line gives the number of such endpoints,
+# their worst setup slack at the slow and at the fast corner, or none, and
+# the number that miss. Each of these is listed as a FEEDTHROUGH_VIOLATION
+# line with the start and end of its worst path.
+set through_count 0
+set through_slack {}
+foreach corner {WC BC} {
+  set path_ends [find_timing_paths -path_delay max -scene $corner -from [all_inputs -no_clocks] \
+                   -to [all_outputs] -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+  set through_count [expr {max($through_count, [llength $path_ends])}]
+  if {[llength $path_ends]} {
+    lappend through_slack [format %.1f [expr {[[lindex $path_ends 0] slack] * 1e12}]]
+  } else {
+    lappend through_slack none
+  }
+}
+set through_misses [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
+                      -to [all_outputs] -group_path_count 1000000 -endpoint_path_count 1 -slack_max -1e-15]
+foreach path_end $through_misses {
+  set pins [path_pins $path_end]
+  puts [format "FEEDTHROUGH_VIOLATION %.1f %s %s" [expr {[$path_end slack] * 1e12}] \
+    [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]]]
+}
+puts [format "FEEDTHROUGH %d %s %s %d" $through_count {*}$through_slack [llength $through_misses]]
+
 # ============================================================================
 # Macro pins
 # ============================================================================

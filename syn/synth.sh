@@ -29,6 +29,13 @@ root=${BUILD_DIR:-build}/syn
 dir=$root/$build
 mkdir -p "$dir" "$root/lib"
 
+# The reports of another port budget split (PORT_BUDGET, read by the SDC)
+# go to a folder of their own in each run and in the build
+budget=
+if [[ -n ${PORT_BUDGET:-} ]]; then
+  budget=/budget-${PORT_BUDGET//\//-}
+fi
+
 # ============================================================================
 # Libraries
 # ============================================================================
@@ -114,6 +121,7 @@ fi
 
 # A run that did not finish, or that misses setup or hold, fails the target
 if [[ $mode == table ]]; then
+  mkdir -p "$dir$budget"
   format='%-20s %-16s %-8s %-6s %-10s %-9s %-9s %-9s %-9s %-6s %-10s %-10s %-6s %-6s %s\n'
   rule=(==================== ================ ======== ====== ========== ========= ========= ========= \
     ========= ====== ========== ========== ====== ====== ==========)
@@ -125,8 +133,8 @@ if [[ $mode == table ]]; then
     for run in $(awk '{ print $1 }' "$dir/units") jj_dll whole; do
       fields=(name status module cells macros area setup hold fast_setup fast_hold levels macro_hold
         fast_macro_hold misses seconds)
-      if [[ -s $dir/$run/row ]]; then
-        read -r "${fields[@]}" <"$dir/$run/row"
+      if [[ -s $dir/$run$budget/row ]]; then
+        read -r "${fields[@]}" <"$dir/$run$budget/row"
       else
         read -r "${fields[@]}" <<<"$run missing - - - - - - - - - - - - -"
       fi
@@ -148,8 +156,8 @@ if [[ $mode == table ]]; then
         "$fast_hold" "$levels" "$macro_hold" "$fast_macro_hold" "$misses" "$seconds" "$status"
     done
     printf "$format" "${rule[@]}"
-  } | tee "$dir/results.rst"
-  ! grep -Eq ' (violated|unfinished|failed|missing) *$' "$dir/results.rst"
+  } | tee "$dir$budget/results.rst"
+  ! grep -Eq ' (violated|unfinished|failed|missing) *$' "$dir$budget/results.rst"
   exit
 fi
 
@@ -157,11 +165,14 @@ fi
 # Synthesis of one unit
 # ============================================================================
 
+# SYNTH_RETIME times the netlist of the last run again without
+# synthesizing, for a change of constraints that synthesis does not read
 if [[ $mode == unit ]]; then
   [[ -s $dir/design.il ]] || elaborate
   out=$dir/$unit
-  mkdir -p "$out"
-  rm -f "$out/row" "$out/netlist.v"
+  mkdir -p "$out$budget"
+  rm -f "$out$budget/row"
+  [[ -n ${SYNTH_RETIME:-} ]] || rm -f "$out/netlist.v"
   if [[ $unit == jj_dll ]]; then
     top=jj_dll
     hide="blackbox $(awk '{ printf " %s", $2 }' "$dir/units")"
@@ -193,6 +204,9 @@ YOSYS
   commands="yosys -q -l $out/yosys.log -s $out/synth.ys >/dev/null &&
     ! grep -m 5 'multiple conflicting drivers' $out/yosys.log >&2 &&
     mv $out/netlist.v.tmp $out/netlist.v"
+  if [[ -n ${SYNTH_RETIME:-} ]]; then
+    commands="ls $netlists >/dev/null"
+  fi
 fi
 
 # ============================================================================
@@ -244,8 +258,8 @@ fi
 # The unit netlists and the netlist around them, linked under jj_dll
 if [[ $mode == whole ]]; then
   out=$dir/whole
-  mkdir -p "$out"
-  rm -f "$out/row"
+  mkdir -p "$out$budget"
+  rm -f "$out$budget/row"
   unit=whole
   top=jj_dll
   netlists=
@@ -262,7 +276,7 @@ fi
 export STA_LIBS="${libs[*]} $macro_lib" STA_FAST_LIBS="${fast_libs[*]} $macro_lib" STA_NETLISTS="$netlists" STA_TOP=$top STA_MACRO=$macro
 start=$(date +%s)
 rc=0
-timeout "${SYNTH_LIMIT:-25m}" bash -c "$commands && sta -no_init -exit syn/sta.tcl >$out/sta.log 2>&1" || rc=$?
+timeout "${SYNTH_LIMIT:-25m}" bash -c "$commands && sta -no_init -exit syn/sta.tcl >$out$budget/sta.log 2>&1" || rc=$?
 status=done
 ((rc == 124)) && status=unfinished
 ((rc != 0 && rc != 124)) && status=failed
@@ -270,10 +284,10 @@ status=done
 # One row: run, status, module, cells, macros, area, setup and hold at the
 # slow and at the fast corner, depth, hold at the macro pins at the slow and
 # at the fast corner, macro pins that miss hold, time
-result=$(awk '/^RESULT/ && NF == 12 { $1 = ""; print substr($0, 2) }' "$out/sta.log" \
+result=$(awk '/^RESULT/ && NF == 12 { $1 = ""; print substr($0, 2) }' "$out$budget/sta.log" \
   2>/dev/null || true)
 [[ $status == done && -z $result ]] && status=failed
 [[ $status == done ]] || result="- - - - - - - - - - -"
-echo "$unit $status ${top%%\$*} $result $(($(date +%s) - start))" | tee "$out/row"
+echo "$unit $status ${top%%\$*} $result $(($(date +%s) - start))" | tee "$out$budget/row"
 exit
 }
