@@ -214,17 +214,27 @@ proc launch_points {clock inputs excluded} {
 # because the fields do not change while they are read.
 set crossing_delay $clk_period
 
+# The logic around the units, timed with the units as black boxes, has no
+# register on apb_clk and no crossing
 if {[llength [get_clocks -quiet apb_clk]]} {
-  set request_fields [field_registers apb_clk {addr_q acc_addr wdata_q acc_wdata write_q acc_write}]
-  set read_fields    [field_registers core_clk {rdata_q rdata_q}]
+  set request_fields {}
+  set read_fields    {}
+  if {[llength [all_registers -clock apb_clk -cells]]} {
+    set request_fields [field_registers apb_clk {addr_q acc_addr wdata_q acc_wdata write_q acc_write}]
+    set read_fields    [field_registers core_clk {rdata_q rdata_q}]
+  }
 
-  set_false_path -from [launch_points apb_clk $apb_inputs $request_fields] -to [get_clocks core_clk]
-  set_false_path -from [launch_points core_clk $core_inputs $read_fields] -to [get_clocks apb_clk]
-
-  set_max_delay -ignore_clock_latency -from $request_fields -to [get_clocks core_clk] $crossing_delay
-  set_max_delay -ignore_clock_latency -from $read_fields -to [get_clocks apb_clk] $crossing_delay
-  set_false_path -hold -from $request_fields -to [get_clocks core_clk]
-  set_false_path -hold -from $read_fields -to [get_clocks apb_clk]
+  foreach {from to inputs fields} [list apb_clk core_clk $apb_inputs $request_fields \
+                                     core_clk apb_clk $core_inputs $read_fields] {
+    set launches [launch_points $from $inputs $fields]
+    if {[llength $launches]} {
+      set_false_path -from $launches -to [get_clocks $to]
+    }
+    if {[llength $fields]} {
+      set_max_delay -ignore_clock_latency -from $fields -to [get_clocks $to] $crossing_delay
+      set_false_path -hold -from $fields -to [get_clocks $to]
+    }
+  }
 }
 
 # ============================================================================
