@@ -925,7 +925,8 @@ async def reset_while_training(dut):
 @cocotb.test()
 async def retrain_needs_far_training(dut):
     """A retrain completes only on the far end's training words of that
-    retrain. Lanes that merely stay aligned end in a training timeout."""
+    retrain, and its ALIGNED stays 0 without them. Lanes that merely stay
+    aligned end in a training timeout."""
     bench = PowerBench(dut, 10)
     peer = Peer(bench.rng, 2)
     await bench.start(peer, 2, train_timeout=4000)
@@ -952,6 +953,8 @@ async def retrain_needs_far_training(dut):
     for _ in range(6000):
         await bench.step()
         assert bench.state() != ACTIVE, "retrain completed without far training words"
+        if bench.state() == RETRAIN:
+            assert int(dut.tx_aligned.value) == 0, "ALIGNED set in a retrain without far training words"
         if bench.events["link_down"]:
             break
     assert bench.events["link_down"] == 1 and bench.events["retrain_done"] == 1
