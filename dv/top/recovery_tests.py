@@ -23,6 +23,8 @@ from retrain_tests import check_sequences, request
 TRAIN_LIMIT = 6000
 RECOVERY_LIMIT = 3 * TRAIN_LIMIT
 
+ALL_COUNTERS = ("FLITS_TX", "REPLAYED", "RETRY_REQ") + RECEIVE_COUNTERS
+
 # A loss placed ahead of the far end's first flit reaches back at most the
 # channel delay, and the wake case needs a sequence and a half of it
 CHANNEL_DELAY = 16
@@ -246,14 +248,17 @@ def require_nothing_lost(env):
     env.check()
 
 
-async def finish_recovery(env, victim, allowed):
+async def finish_recovery(env, victim, allowed, cleared=None):
     """Deliver every packet, then compare counters, credits and sequence
     numbers with the channel records. The flits that the victim dropped on
-    an unready lane leave its receive counters out of the comparison."""
+    an unready lane leave its receive counters out of the comparison, and
+    an end whose core reset cleared its counters is left out whole."""
     await env.drain(limit=100000, quiet=8000)
     await env.settle()
     await env.wait_quiet(limit=RECOVERY_LIMIT)
     skip = {(victim, counter) for counter in RECEIVE_COUNTERS} if victim else set()
+    if cleared:
+        skip |= {(cleared, counter) for counter in ALL_COUNTERS}
     await env.check_counters(skip=skip)
     await env.check_credits_quiescent()
     await check_sequences(env)
@@ -608,4 +613,4 @@ async def restart_in_sleep(dut):
     env.offer("a", 20)
     env.offer("b", 20)
     await finish_recovery(env, None, INT_LINK_UP | INT_LINK_DOWN | INT_IDLE_ENTER | INT_IDLE_EXIT | INT_RETRAIN
-                          | INT_TRAIN_TIMEOUT | INT_ERRORS)
+                          | INT_TRAIN_TIMEOUT | INT_ERRORS, cleared="a" if restart == "reset" else None)
