@@ -22,6 +22,7 @@ module jj_ctl_arb
     output logic                         req_valid,
     output ctl_type_e                    req_type,
     output logic      [CTL_ARG_BITS-1:0] req_arg,
+    output logic                         req_again,
     input  logic                         req_ready
 );
 
@@ -32,10 +33,13 @@ module jj_ctl_arb
   // second. Requests that arise in the same cycle go in source order.
 
   logic [SOURCES-1:0]              want_q;
+  logic [SOURCES-1:0]              waiting;
   logic [SOURCES-1:0]              rise;
   logic [SOURCES-1:0][SOURCES-1:0] older;
 
-  assign rise = want & ~want_q;
+  // A stamped request that is still wanted queues again as a new one
+  assign waiting = want_q & ~done;
+  assign rise    = (want & ~want_q) | done;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -46,9 +50,9 @@ module jj_ctl_arb
       for (int first = 0; first < SOURCES; first++) begin
         for (int second = 0; second < SOURCES; second++) begin
           if (first != second && rise[second]) begin
-            older[first][second] <= want_q[first] || (rise[first] && first < second);
+            older[first][second] <= waiting[first] || (rise[first] && first < second);
           end else if (first != second && rise[first]) begin
-            older[first][second] <= !want_q[second];
+            older[first][second] <= !waiting[second];
           end
         end
       end
@@ -98,13 +102,47 @@ module jj_ctl_arb
       req_type   <= CTL_NOP;
       req_arg    <= '0;
       req_source <= '0;
-    end else if (req_valid && req_ready) begin
+    end else if (req_valid && req_ready && !req_again) begin
       req_valid <= 1'b0;
     end else if (!req_valid && pick_valid) begin
       req_valid  <= 1'b1;
       req_type   <= kind[pick];
       req_arg    <= arg[pick];
       req_source <= pick;
+    end
+  end
+
+  // ==========================================================================
+  // IDLE_ACK repeat
+  // ==========================================================================
+  // An IDLE_ACK stays loaded through its stamp, so the scheduler can choose
+  // it again for the very next header. The decision is registered from the
+  // wants of the cycle before, because the scheduler reads it in the cycle
+  // of the take. A drop therefore lets one more IDLE_ACK through, as for a
+  // request loaded just before it. Any other want ends the repeat at the
+  // next stamp, and the IDLE_ACK then queues behind it.
+
+  logic [SOURCES-1:0] repeating;
+  logic               repeat_alone;
+  logic               held;
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      repeating[source] = kind[source] == CTL_IDLE_ACK;
+    end
+  end
+
+  // One source wants, and it repeats
+  assign repeat_alone = want != '0 && (want & (want - SOURCES'(1))) == '0 && (want & ~repeating) == '0;
+  assign held = req_valid && !(req_ready && !req_again);
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      req_again <= 1'b0;
+    end else if (held) begin
+      req_again <= repeat_alone && want[req_source];
+    end else begin
+      req_again <= repeat_alone && !req_valid && (want & want_q) != '0;
     end
   end
 

@@ -2,15 +2,21 @@
 // jj_ctl_arb_chk.sv : CONTROL arbiter assertions
 // ============================================================================
 
-module jj_ctl_arb_chk #(
+module jj_ctl_arb_chk
+  import jj_pkg::*;
+#(
     parameter int unsigned SOURCES = 8
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic               clear,
-    input logic [SOURCES-1:0] done,
-    input logic               req_valid,
-    input logic               req_ready
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    clear,
+    input logic      [SOURCES-1:0] done,
+    input logic      [SOURCES-1:0] eligible,
+    input logic                    pick_valid,
+    input logic                    req_valid,
+    input ctl_type_e               req_type,
+    input logic                    req_again,
+    input logic                    req_ready
 );
 
   default clocking @(posedge clk);
@@ -42,15 +48,32 @@ module jj_ctl_arb_chk #(
   stamp_has_source :
   assert property (disable iff (!reset_seen || rst || clear || !armed_q) req_valid && req_ready |-> done != '0);
 
+  // The arrival order has no cycle, so an eligible request is always picked
+  pick_when_eligible :
+  assert property (disable iff (!reset_seen || rst || !armed_q) eligible != '0 |-> pick_valid);
+
+  // Only a loaded IDLE_ACK repeats, and it is still loaded after its stamp
+  again_only_idle_ack :
+  assert property (disable iff (!reset_seen || rst || !armed_q) req_again |-> req_valid && req_type == CTL_IDLE_ACK);
+
+  again_kept :
+  assert property (disable iff (!reset_seen || rst || clear || !armed_q) $past(
+      !clear && req_valid && req_ready && req_again
+  ) |-> req_valid && req_type == CTL_IDLE_ACK);
+
 endmodule
 
 bind jj_ctl_arb jj_ctl_arb_chk #(
     .SOURCES(SOURCES)
 ) u_jj_ctl_arb_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .clear    (clear),
-    .done     (done),
-    .req_valid(req_valid),
-    .req_ready(req_ready)
+    .clk       (clk),
+    .rst       (rst),
+    .clear     (clear),
+    .done      (done),
+    .eligible  (eligible),
+    .pick_valid(pick_valid),
+    .req_valid (req_valid),
+    .req_type  (req_type),
+    .req_again (req_again),
+    .req_ready (req_ready)
 );

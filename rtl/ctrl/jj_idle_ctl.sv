@@ -252,16 +252,16 @@ module jj_idle_ctl
   end
 
   // IDLE_ACK in every header it can take, from the drain until the lanes
-  // sleep. A far wake moves IDLE_ENTRY to WAKE with the agreement kept, so
+  // sleep. The want stays high through each stamp, and through the cycle
+  // of the registered agreement before IDLE_ENTRY, so the arbiter keeps it
+  // loaded. A far wake moves IDLE_ENTRY to WAKE with the agreement kept, so
   // the repeat also stops once the state is no longer IDLE_ENTRY.
   always_ff @(posedge clk) begin
     if (rst || drop) begin
       ack_want_q <= 1'b0;
-    end else if (ack_done) begin
-      ack_want_q <= 1'b0;
     end else begin
       ack_want_q <= drained && !tx_quiet &&
-          (mode == MODE_ANSWER || (mode == MODE_AGREED && answering && entry));
+          (mode == MODE_ANSWER || (mode == MODE_AGREED && answering && (entry || agree)));
     end
   end
 

@@ -14,6 +14,7 @@ module jj_idle_ctl_chk (
     input logic       ack_want,
     input logic       nak_want,
     input logic       tx_quiet,
+    input logic       agree,
     input logic       entry,
     input logic       sleep,
     input logic       datapath_busy
@@ -63,20 +64,27 @@ module jj_idle_ctl_chk (
   sleep_from_entry :
   assert property (disable iff (!reset_seen || rst || !armed_q) sleep |-> entry && tx_quiet);
 
-  // IDLE_ACK is wanted while answering from ACTIVE and in IDLE_ENTRY, and
-  // the registered want trails a change of state by one cycle
+  // IDLE_ACK is wanted while answering from ACTIVE, in the cycle of the
+  // registered agreement and in IDLE_ENTRY, and the registered want trails
+  // each of them by one cycle
+  logic answer_q;
+  logic agree_q;
   logic entry_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      entry_q <= 1'b0;
+      answer_q <= 1'b0;
+      agree_q  <= 1'b0;
+      entry_q  <= 1'b0;
     end else begin
-      entry_q <= entry;
+      answer_q <= mode == MODE_ANSWER;
+      agree_q  <= agree;
+      entry_q  <= entry;
     end
   end
 
   ack_while_answering :
-  assert property (disable iff (!reset_seen || rst || !armed_q) ack_want |-> mode == MODE_ANSWER || entry_q);
+  assert property (disable iff (!reset_seen || rst || !armed_q) ack_want |-> answer_q || agree_q || entry_q);
 
   // Cycles since the last datapath activity
   logic [QUIET_BITS-1:0] quiet_q;
@@ -106,6 +114,7 @@ bind jj_idle_ctl jj_idle_ctl_chk u_jj_idle_ctl_chk (
     .ack_want     (ack_want),
     .nak_want     (nak_want),
     .tx_quiet     (tx_quiet),
+    .agree        (agree),
     .entry        (entry),
     .sleep        (sleep),
     .datapath_busy(datapath_busy)

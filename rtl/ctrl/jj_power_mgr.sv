@@ -377,6 +377,7 @@ module jj_power_mgr
       .req_valid(ctl.req_valid),
       .req_type (ctl.req_type),
       .req_arg  (ctl.req_arg),
+      .req_again(ctl.req_again),
       .req_ready(ctl.req_ready)
   );
 

@@ -105,7 +105,8 @@ module jj_msg_sched
   // Control requests
   // ==========================================================================
 
-  assign control_ok = ctl.req_valid && !control_done;
+  // A repeated IDLE_ACK stays loaded at its take and goes in the next header
+  assign control_ok = ctl.req_valid && (!control_done || ctl.req_again);
 
   assign ctl.req_ready = !rst && control_done;
 

@@ -32,6 +32,7 @@ module jj_msg_sched_tb
     input  logic                     ctl_valid,
     input  logic [CTL_TYPE_BITS-1:0] ctl_type,
     input  logic [ CTL_ARG_BITS-1:0] ctl_arg,
+    input  logic                     ctl_again,
     output logic                     ctl_ready
 );
 
@@ -60,6 +61,7 @@ module jj_msg_sched_tb
   assign ctl_port.req_valid     = ctl_valid;
   assign ctl_port.req_type      = ctl_type_e'(ctl_type);
   assign ctl_port.req_arg       = ctl_arg;
+  assign ctl_port.req_again     = ctl_again;
   assign ctl_ready              = ctl_port.req_ready;
 
   jj_msg_sched #(

@@ -31,8 +31,9 @@ CTL_INIT_DONE = 1
 CTL_WIDTH_REQ = 2
 CTL_WIDTH_SWITCH = 4
 CTL_IDLE_REQ = 5
+CTL_IDLE_ACK = 6
 CTL_RETRAIN = 8
-CONTROLS = [CTL_INIT_DONE, CTL_WIDTH_REQ, 3, CTL_IDLE_REQ, 6, 7, CTL_RETRAIN]
+CONTROLS = [CTL_INIT_DONE, CTL_WIDTH_REQ, 3, CTL_IDLE_REQ, CTL_IDLE_ACK, 7, CTL_RETRAIN]
 
 
 # ============================================================================
@@ -78,7 +79,7 @@ class Model:
       3. CREDIT of the class whose turn it is, in the first CLASSES takes
          after a credit_burst pulse
       4. RETRY
-      5. CONTROL
+      5. CONTROL, again in the next header when the request is kept
       6. CREDIT of the lowest changed class
       7. CREDIT of the class whose turn it is
     The turn goes to the class stamped least recently in counted headers
@@ -118,7 +119,7 @@ class Model:
         covered = not i["req_go_back"] and offset >= 256
         retry_ok = i["req_valid"] and not retry_done and not covered
         drop = i["req_valid"] and not retry_done and covered
-        control_ok = i["ctl_valid"] and not control_done
+        control_ok = i["ctl_valid"] and (not control_done or i["ctl_again"])
 
         out = {
             "req_ready": retry_done or drop,
@@ -225,6 +226,7 @@ class Bench:
         self.covered_rate = 0.2
         self.go_back_rate = 0.1
         self.control_rate = 0.02
+        self.again_rate = 0.0
         self.arm_rate = 0.0
         self.abandon_rate = 0.0
         self.aligned_rate = 0.25
@@ -284,6 +286,10 @@ class Bench:
             self.retries_requested.append(self.request)
         if self.control is None and random.random() < self.control_rate:
             self.control = (random.choice(CONTROLS), random.getrandbits(5))
+        # The arbiter keeps only an IDLE_ACK loaded through its stamp
+        again = False
+        if self.again_rate and self.control is not None and self.control[0] == CTL_IDLE_ACK:
+            again = random.random() < self.again_rate
         self.drive_arm()
         take = not self.reset and random.random() < self.take_rate
         aligned = take and random.random() < self.aligned_rate
@@ -303,6 +309,7 @@ class Bench:
             "ctl_valid": self.control is not None,
             "ctl_type": self.control[0] if self.control else 0,
             "ctl_arg": self.control[1] if self.control else 0,
+            "ctl_again": again,
         }
         dut.rst.value = int(self.reset)
         dut.credit_burst.value = int(burst)
@@ -319,6 +326,7 @@ class Bench:
         dut.ctl_valid.value = int(inputs["ctl_valid"])
         dut.ctl_type.value = inputs["ctl_type"]
         dut.ctl_arg.value = inputs["ctl_arg"]
+        dut.ctl_again.value = int(again)
         await ReadOnly()
 
         stamp_ack = int(dut.stamp_ack.value)
@@ -379,7 +387,7 @@ class Bench:
         # Handshakes complete
         if req_ready:
             self.request = None
-        if ctl_ready:
+        if ctl_ready and not again:
             self.control = None
         for c in range(self.classes):
             if sent >> c & 1:
@@ -544,6 +552,42 @@ async def retry_and_control_flood(dut):
     assert set(gaps) == {ROTATION - 1}, "CREDIT sent ahead of RETRY or CONTROL when not needed"
     assert len(bench.switches) > 5
     assert len(bench.retries_stamped) > 1000
+
+
+@cocotb.test()
+async def repeated_idle_ack(dut):
+    """A kept IDLE_ACK goes in every header at back-to-back takes, except
+    those of a CREDIT that rule 2 makes due, and a kept request mixed with
+    RETRY, countdowns and bursts still follows the model."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.take_rate = 1.0
+    bench.retry_rate = 0.0
+    bench.credit_rate = 0.0
+    bench.control = (CTL_IDLE_ACK, 0)
+    bench.again_rate = 1.0
+    for _ in range(400):
+        await bench.cycle()
+    gaps = bench.check_rotation()
+    kinds = [decode(msg) for _, msg, _ in bench.headers[1:]]
+    acks = kinds.count(("control", CTL_IDLE_ACK, 0))
+    credits = sum(kind == "credit" for kind, _, _ in kinds)
+    dut._log.info("%d headers, %d IDLE_ACK, %d CREDIT", len(kinds), acks, credits)
+    assert acks + credits == len(kinds), f"other header among {set(kinds)}"
+    assert set(gaps) == {ROTATION - 1}, "CREDIT in a header that IDLE_ACK could take"
+
+    # Mixed traffic
+    bench.take_rate = 0.8
+    bench.retry_rate = 0.1
+    bench.credit_rate = 0.3
+    bench.control_rate = 0.2
+    bench.again_rate = 0.7
+    bench.arm_rate = 0.01
+    bench.burst_rate = 0.01
+    for _ in range(3000):
+        await bench.cycle()
+    bench.check_rotation()
+    bench.check_bursts()
 
 
 @cocotb.test()

@@ -68,6 +68,7 @@ module tb_jj_power_mgr
     output logic        req_valid,
     output logic [ 3:0] req_type,
     output logic [ 4:0] req_arg,
+    output logic        req_again,
     input  logic        req_ready,
     input  logic        countdown,
     input  logic        peer_heard,
@@ -139,6 +140,7 @@ module tb_jj_power_mgr
   assign req_valid                = ctl.req_valid;
   assign req_type                 = ctl.req_type;
   assign req_arg                  = ctl.req_arg;
+  assign req_again                = ctl.req_again;
   assign ctl.req_ready            = req_ready;
   assign ctl.countdown            = countdown;
 

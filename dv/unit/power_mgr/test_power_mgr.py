@@ -161,6 +161,7 @@ class PowerBench:
         self.request_trained = []
         self.ready_delay = 0
         self.stall = False
+        self.header_stamp = None
         self.credit_headers = 0
         self.peer = None
         self.rx_aligned_cycles = 0
@@ -346,7 +347,9 @@ class PowerBench:
         # Message scheduler: a request is stamped a few cycles after it shows,
         # and never while stalled
         ready = 0
-        if self.stall:
+        if self.header_stamp is not None:
+            ready = self.header_stamp.cycle(wire, tx_flits)
+        elif self.stall:
             pass
         elif int(dut.req_valid.value) and tx_flits:
             if self.ready_delay == 0:
@@ -430,6 +433,42 @@ class PowerBench:
 
     def state(self):
         return int(self.dut.link_state.value)
+
+
+class HeaderStamp:
+    """CONTROL path of the message scheduler, one header per wire flit.
+
+    The message of a take is chosen in the cycle before it. A header that
+    rules 1 to 4 take, at the given rate, leaves the request waiting. A
+    stamp completes the request, and the scheduler chooses it again for the
+    next header only if the arbiter keeps it (req_again).
+    """
+
+    def __init__(self, bench, higher_rate):
+        self.bench = bench
+        self.higher_rate = higher_rate
+        self.loaded = "credit"
+        self.headers = []
+
+    def cycle(self, take, running):
+        dut = self.bench.dut
+        if not running:
+            self.loaded = "credit"
+            return 0
+        done = take and self.loaded not in ("credit", "higher")
+        if take:
+            self.headers.append(self.loaded)
+        if done:
+            self.bench.stamp(*self.loaded)
+        valid = int(dut.req_valid.value)
+        again = int(dut.req_again.value)
+        if self.bench.rng.random() < self.higher_rate:
+            self.loaded = "higher"
+        elif valid and (not done or again):
+            self.loaded = (int(dut.req_type.value), int(dut.req_arg.value))
+        else:
+            self.loaded = "credit"
+        return int(done)
 
 
 async def bring_up(bench, width, peer_width, depth):
@@ -1908,7 +1947,7 @@ async def idle_responder(dut):
     bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
     await bench.run_until(lambda: int(dut.hold_new.value) == 1, 50, "decision")
     await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 300, "IDLE_ENTRY")
-    assert bench.stamped == [(CTL_IDLE_ACK, 0)]
+    assert set(bench.stamped) == {(CTL_IDLE_ACK, 0)}
     await bench.run(200)
     assert bench.stamped.count((CTL_IDLE_ACK, 0)) > 5, "IDLE_ACK not repeated"
     assert int(dut.phy_tx_lane_en.value) != 0, "responder slept before the requester"
@@ -1921,6 +1960,34 @@ async def idle_responder(dut):
     # The far end wakes the link
     await pulse(bench, phy_wake_det=1)
     await wake_to_active(bench, False)
+
+
+@cocotb.test()
+async def idle_ack_every_free_header(dut):
+    """From its first IDLE_ACK until the far lanes go quiet, the responder
+    stamps IDLE_ACK in every header that rules 1 to 4 leave free, at the
+    widest width with a wire flit in every strobe cycle at LANES 16."""
+    bench = PowerBench(dut, 40)
+    top = bench.lanes.bit_length() - 1
+    await idle_up(bench, width=top)
+    stamp = HeaderStamp(bench, higher_rate=0.25)
+    bench.header_stamp = stamp
+    bench.send(control_msg(CTL_IDLE_REQ, 0), data=0)
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 300, "IDLE_ENTRY")
+    await bench.run(300)
+    assert bench.state() == IDLE_ENTRY
+    headers = stamp.headers[stamp.headers.index((CTL_IDLE_ACK, 0)):]
+    free = [header for header in headers if header != "higher"]
+    acks = free.count((CTL_IDLE_ACK, 0))
+    dut._log.info("IDLE_ACK in %d of %d free headers, %d taken by rules 1 to 4", acks, len(free),
+                  len(headers) - len(free))
+    assert len(free) > 40
+    assert acks == len(free), f"IDLE_ACK in {acks} of {len(free)} free headers"
+
+    # The far lanes go quiet and the responder sleeps
+    far_sleeps(bench)
+    await bench.run_until(lambda: bench.state() == SLEEP, 300, "SLEEP")
+    assert bench.counts["idle_enter"] == 1 and bench.events["retrain"] == 0
 
 
 @cocotb.test()
