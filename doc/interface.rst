@@ -168,7 +168,7 @@ phy_tx_lane_en changes only in the cycle after a strobe, so a lane starts and st
 2.6 PHY receive
 ---------------
 
-In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored. A word presented while both are high is received, even if one of them falls before the word has left the receiver's alignment and deskew stages (section 5.4). phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
+In a cycle with phy_rx_valid high the PHY presents one new word on every lane. The block never stalls the PHY. Words of lanes whose phy_rx_lane_en is low, or whose phy_rx_lane_up is low, are ignored, except the words of leaving lanes in section 8.2. A word presented while both are high is received, even if one of them falls before the word has left the receiver's alignment and deskew stages (section 5.4). phy_wake_det may be a pulse of a single cycle or a level, and the block acts on any cycle in which it is high.
 
 2.7 APB and interrupt
 ---------------------
@@ -388,7 +388,7 @@ After a core reset, a link-down or a write of LINK_EN to 0, the packer clears it
 4.3 Delivery on receive
 -----------------------
 
-The unpacker parses the descriptors of released flits in the same way as the packer, without credit checks, and presents each flit as one beat (section 2.3). A pad code where a descriptor is expected ends the flit's data. An invalid descriptor where a descriptor is expected is a receive framing error. The slots before it are delivered, and every later released flit is dropped. The error cannot be recovered in place, so the block raises the RX_FRAMING interrupt and takes the link down (section 10.3), which resets both ends.
+The unpacker parses the descriptors of released flits in the same way as the packer, without credit checks, and presents each flit as one beat (section 2.3). A pad code where a descriptor is expected ends the flit's data. An invalid descriptor where a descriptor is expected is a receive framing error. The slots before it are delivered, with no beat when it is in slot 0, and every later released flit is dropped. The error cannot be recovered in place, so the block raises the RX_FRAMING interrupt and takes the link down (section 10.3), which resets both ends.
 
 4.4 Credits
 -----------
@@ -676,7 +676,7 @@ The transmitter sends the first WIDTH_REQ once every returning lane has sent one
 
 A WIDTH_GRANT can wait to be stamped, for example behind the receiver's own countdown. A WIDTH_REQ for another width that arrives from the time the receiver decides to grant until that grant is stamped is ignored, and the transmitter's next repeat is taken as a new request. Every grant therefore names the width that the receiver is ready for when it is stamped, and a widening is never granted before its returning lanes are aligned.
 
-If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. With AUTO_WIDTH at 1 the abandoned step stays the target, and a load window that asks for the same step leaves it there. The target changes when a window asks for the current width or the step the other way, or when the step is dropped as in section 8.1. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles.
+If no grant arrives within TRAIN_TIMEOUT cycles of the first WIDTH_REQ, the transmitter abandons the change, disables the returning lanes and raises the WIDTH_FAIL interrupt. The same limit applies to a narrowing. The abandoned width is not requested again until the target changes or the link leaves ACTIVE, so a dead returning lane does not raise WIDTH_FAIL over and over. With AUTO_WIDTH at 1 the abandoned step stays the target, and a load window that asks for the same step leaves it there. The target changes when a window asks for the current width or the step the other way, or when the step is dropped as in section 8.1. A receiver that has enabled returning lanes disables them again if they are not aligned within TRAIN_TIMEOUT cycles of the last WIDTH_REQ received.
 
 A receiver that has granted a change drops it when no countdown header has placed the switch flit within TRAIN_TIMEOUT cycles of the later of the last WIDTH_REQ it received and the last WIDTH_GRANT it sent, and never while a grant waits to be stamped. It then disables any returning lanes and keeps its width, and the change is no longer in progress at the receiver (section 9.1). Each grant answers a request that the transmitter sent after its first, so a receiver whose every grant was lost drops the change only after the transmitter has abandoned it. A WIDTH_REQ that arrives after that is treated as a new request. TRAIN_TIMEOUT must therefore exceed the time from a WIDTH_GRANT to its first countdown header at the receiver, which is the round trip of the link plus up to 8 wire flits.
 
@@ -685,7 +685,7 @@ The transmitter takes a WIDTH_GRANT for its new width only from the cycle after 
 8.4 Countdown and switch
 ------------------------
 
-On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on down to 1 into 31 consecutive wire flits at the old width. The wire flit after the one with countdown 1 is the switch flit, the first flit at the new width. The switch flit always starts at a word slot whose wire-word count is a multiple of 8, so that returning lanes leave training at a sequence boundary. The transmitter therefore delays the start of the countdown by up to 7 wire flits at x16, 3 at x8 and 1 at x4. One of the 31 headers may carry RETRY in place of its WIDTH_SWITCH, and the count still advances over it. A receiver that trusts any one of the countdown headers, with countdown c, knows that the switch flit is the c-th wire flit after it, and it counts wire flits, including those that fail their CRC check. At x16 at least eight of the countdown headers are checked before the switch flit reaches the receiver's destriper.
+On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on down to 1 into 31 consecutive wire flits at the old width. The wire flit after the one with countdown 1 is the switch flit, the first flit at the new width. The switch flit always starts at a word slot whose wire-word count is a multiple of 8, so that returning lanes leave training at a sequence boundary. The transmitter therefore delays the start of the countdown by up to 7 wire flits at x16, 3 at x8 and 1 at x4. One of the 31 headers may carry RETRY in place of its WIDTH_SWITCH, and the count still advances over it. A receiver acts only on a trusted countdown header that it checks before the switch flit reaches its destriper, which holds at every width for countdown 9 or more, and it then knows that the switch flit is the c-th wire flit after that header, where c is its countdown. It counts wire flits, including those that fail their CRC check. At x16 at least eight of the countdown headers are checked before the switch flit reaches the receiver's destriper.
 
 Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt, the transmitter when the switch flit goes onto the wire and the receiver when its destriper changes to the new width.
 
@@ -912,7 +912,10 @@ TRAIN_TIMEOUT   19:0   Limit on a training sequence, on the wait for the far
 IDLE_TIME       19:0   Quiet cycles before an idle request (section 9.1)
 CRC_WINDOW      19:0   Length of a CRC failure window. 0 acts as 1.
 CRC_THRESHOLD   7:0    CRC failures in one window that start a retrain. 0
-                       disables the check.
+                       disables the check. In idle entry it must also exceed
+                       the flits that fail their check between the far end
+                       stopping its lanes and phy_rx_lane_up falling, or the
+                       entry ends in a retrain.
 WIDTH_THRESH    7:0    UP, load above which the width steps up, in 1/256 of
                        the current capacity
 WIDTH_THRESH    15:8   DOWN, load below which the width steps down
@@ -1041,7 +1044,7 @@ Counters of banks that do not exist read zero. Stated power figures are each act
 12 Resets
 =========
 
-Each clock domain has its own reset. Both resets assert asynchronously and release on a clean edge of their own clock, and every flop of the block resets synchronously to that released signal. The core domain leaves reset in the second core_clk cycle after core_rst_n rises.
+Each clock domain has its own reset. Both resets assert asynchronously and release on a clean edge of their own clock, and every flop of the block resets synchronously to that released signal. The core domain leaves reset in the second core_clk cycle after core_rst_n rises. core_clk must run while core_rst_n is low, for at least two cycles before it rises.
 
 A core reset alone returns every core register, counter and piece of link state to its reset value. While it lasts, tx_tready, rx_tvalid, phy_tx_lane_en, phy_rx_lane_en, phy_wake_req, irq and tx_credits are low, the PHY inputs, rx_credit_release and tx_wake are ignored, and every APB access completes with apb_pslverr high, reads zero and has no effect. The far end sees the lanes stop, starts a retrain, finds LIVE = 0 in this end's training words and takes its link down. A far end that is asleep finds LIVE = 0 when it next wakes. The held credit counts are cleared, so the transaction layer of this end must discard the packets it still holds from the link (section 4.4). In the first core cycle after the reset ends the registers accept APB accesses, so an access that starts then completes normally, with extra wait states. With LINK_EN at its reset value of 1 the link starts training. The TX stream accepts nothing until the link reaches ACTIVE.
 
