@@ -5,7 +5,7 @@ Juja-DLL Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. Row Y2 was found by a long run of the request cluster test, and there the link model was wrong and the RTL was kept. Row Y3 was found by a gate-level run of a layout part. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
+The architecture was reviewed before any design work and read a second time later. Each finding below is a concrete case that broke the architecture as first written. Rows R1 to R10 come from the first review and rows S1 to S6 from the second. Rows T1 to T6 and T8 to T10 are cases that top-level tests found in the retrain, width and idle rules of the specification, read in the same way once they were found. Row T7 was found by reading. Its directed test reproduces the grant of a stale width, and no test has reached the early widening grant, because a grant is handed to the stamp at once unless another CONTROL request holds the request register. Rows U1 to U3 were open items of the known issues of the previous version and are closed in this one. Rows V1 to V3 come from a reading of the RTL of the training control and the power manager against the specification. Row V4 was a known issue of the previous version, found by reading the specification. Its top-level and unit tests were written first and fail on the RTL without the fix, where the ends stay in INIT and TRAIN. Rows V5 to V7 come from a reading of the width control, the idle control and the CONTROL arbiter. Rows W1 to W4 come from a reading of the RX checker against the specification. Rows X1 to X3 come from a reading of the width rules of sections 8.3 and 8.4 against the RTL of the width control. Row X4 was a known issue of the previous version, found by reading the specification, and its unit test fails on the RTL without the fix. Row Y1 was a known issue of the previous version, found by the lane receive loopback test at LANES 8, and its directed unit test fails on the RTL without the fix. Row Y2 was found by a long run of the request cluster test, and there the link model was wrong and the RTL was kept. Row Y3 was found by a gate-level run of a layout part. Rows Z1 to Z7 and Z10 come from two-end runs and a reading of the RTL of the previous version against the specification, and rows Z8 and Z9 from a reading of its constraints. Each unit test named in rows Z1 to Z7 and Z10, and each top-level test named in rows Z1 to Z3 and Z5 to Z7, fails on the RTL without the fix. The fixes are part of the Juja-DLL Interface Specification, except where a row names the RTL or testbench alone, and the last column names the test or run that covers the case.
 
 The findings are listed in the table below.
 
@@ -231,9 +231,9 @@ V2   CRC_WINDOW 0 or 1 with CRC_THRESHOLD 1. The     Medium    A failure counts 
                                                                window can only reach a threshold of 1.
 V3   A receive framing error during RETRAIN or       Low       A receive framing error takes the link down   Power manager unit tests
      WAKE. The power manager acted on it only in               at once in every state from INIT to RETRAIN   framing_error_in_retrain and
-     INIT, ACTIVE and IDLE_ENTRY, so the held error            except SLEEP, where it waits for WAKE         framing_error_in_wake. Checker assertion
-     took the link down only once the training                 because training words sent without           framing_error_down.
-     completed or timed out.                                   phy_wake_req would not wake the far end.
+     INIT, ACTIVE and IDLE_ENTRY, so the held error            except SLEEP, where it takes effect when the  framing_error_in_wake. Checker assertion
+     took the link down only once the training                 end enters WAKE.                              framing_error_down.
+     completed or timed out.
 V4   Both ends train from fresh state with lane 0    High      The wait in INIT for the far end's first      Top-level test far_timeout_init_wait with
      of a to b held down. a completes TRAIN and                flit is limited by TRAIN_TIMEOUT, counted     TRAIN_TIMEOUT 2,048 and HEALTH_TIMEOUT 0.
      waits in INIT for b's first flit, and b, which            from the entry to INIT. At the limit the end  Power manager unit test far_silent_in_init,
@@ -356,6 +356,65 @@ Y3   A lane of the x4 build is deskewed by 5 to 8    Medium    The RTL alone cha
      an unknown word, which the flow then dropped
      with the slots. Verilator read them as
      intended, so no RTL run showed it.
+Z1   End b retrains and end a joins. A receive lane  High      Every training counts its N sequences only    Power manager unit tests
+     of a loses lock for 4 cycles late in b's count            while the far ALIGNED mark on lane 0 is 1,    far_alignment_lost_in_count and
+     and for 12 cycles in b's last sequence. b                 and starts the count again when it falls. An  far_alignment_lost_after_completion.
+     completed while a's receiver was not aligned,             end that waits for the far first flit         Top-level tests test_late_loss_retrain and
+     a trained on, and a's training timeout took               retrains when that mark falls (sections 5.5,  test_late_loss_wake at 4-64-1 and 16-256-4.
+     the link down with every unacknowledged packet            6.1 and 9.3).
+     lost. The same loss in b's last two wake
+     sequences did the same, and at TRAIN_TIMEOUT 0
+     both ends waited for ever.
+Z2   End b trains a few sequences beyond its 64,     High      A fall on lanes 0 to Wp-1 in INIT or ACTIVE   Power manager unit tests
+     and end a completes first and sends its first             starts a retrain whether or not the far       lane_lost_before_far_first_flit,
+     flit. phy_rx_lane_up of a receive lane below              first flit has arrived (section 10.1).        lane_lost_after_wake and
+     the far width falls for 4 cycles (12 after a                                                            lane_lost_in_init_after_train. Top-level
+     wake, and in INIT after TRAIN). The lane could                                                          test test_lane_fall_first_flit (retrain,
+     not realign, a never framed b's first flit,                                                             wake, train) at 4-64-1 and 16-256-4.
+     and a retrained only at TRAIN_TIMEOUT, or
+     never at 0.
+Z3   Both ends sleep, and end a takes a core reset   High      phy_wake_req is high throughout TRAIN, so a   Power manager unit test
+     of 10 cycles or a LINK_EN pulse. a trained                far end in SLEEP wakes, finds LIVE = 0 and    restart_wakes_far_end. Top-level test
+     with LIVE = 0 and phy_wake_req low, and b                 takes its link down (sections 2.5, 9.3 and    test_restart_in_sleep (reset, link_en) at
+     slept on, so the link stayed down whatever a's            12).                                          4-64-1 and 16-256-4.
+     user did.
+Z4   An APB reset asserts 0 to 7 core cycles into    Medium    RTL alone. The held fields have no reset and  Register unit test apb_reset_in_write,
+     the ACCESS phase of a write, at an APB period             load only for a new transfer while ack is     assertion access_fields, and the crossing
+     of 3 to 11 ns. The crossing cleared the held              low, and the checker compares the core        proof.
+     address, data and direction while the core                access with the transfer that raised req.
+     still read them, and the core ran a read of
+     address 0.
+Z5   End a takes its link down on a far flit with    Medium    Lane transmit ends the flit under way and     Lane transmit unit tests
+     an invalid descriptor. Up to its next sequence            starts no flit in link-down, so the lanes     link_down_ends_flits and
+     boundary it sent null flits with SEQ 0, ACK               send the scrambler mask alone up to the       link_down_under_traffic. Top-level test
+     0x3FF and the CREDIT values of the reset                  boundary where training starts (section       test_linkdown_framing, and the ACK order and
+     state, and b raised PROTOCOL and added credits            10.3).                                        CREDIT grant monitors of every two-end test.
+     that were never returned.
+Z6   End a runs at a width other than SW_WIDTH when  High      The fresh width loads at the first sequence   Power manager unit test
+     the far end trains again with LIVE = 0. a                 boundary after the last flit in link-down,    width_reload_at_boundary. Top-level test
+     loaded SW_WIDTH at once and disabled lanes in             and the lane enables follow it (section       test_linkdown_width and the lane enable
+     the middle of a flit, which broke on the wire             5.5).                                         monitor of every two-end test.
+     (the long request cluster run at seed 1).                                                               test_hunt_request_cluster_long[16].
+Z7   End b sends IDLE_REQ and a answers with no      Low       RTL alone. A repeated IDLE_ACK stays loaded   Power manager unit test
+     CREDIT change and no RETRY pending. a stamped             in the CONTROL arbiter through its stamp, so  idle_ack_every_free_header, message
+     IDLE_ACK in one header of four or five, and               it goes in every header that rules 1 to 4     scheduler unit test. Top-level test
+     CREDIT by rule 7 in the others.                           leave free (section 7.5).                     test_idle_ack_headers at 16-256-4 and
+                                                                                                             4-64-1.
+Z8   The unit runs give each side of a unit          Medium    Not fixed. At a split of 50% on each side,    make synth with PORT_BUDGET=0.50
+     boundary 70% of the period, so a path that                12 of the 18 units at 4-64-4 miss setup,      SYNTH_RETIME=1 at 4-64-4 (Juja-DLL Synthesis
+     leaves one unit and ends in another may take              every path from an input to an output among   and Timing, section 3.1).
+     140% of it across the two runs.                           them. Listed in the known issues.
+Z9   The asynchronous clock group cut every path of  Medium    Constraints alone. False paths replace the    make synth-u_apb_cdc.4-64-4, make
+     the APB crossing, so its held fields and read             clock group, the held fields and the read     pnr-floorplan-jj_apb_cdc and make
+     data had no delay bound, and its unit run                 data have a maximum delay of one core         pnr-jj_apb_cdc.
+     timed its APB ports on the core clock, where              period, and the unit run times its APB ports
+     the group then cut them.                                  on apb_clk.
+Z10  A core reset asserts in the cycle in which the  Low       Checkers alone. The three assertions hold     Register unit test core_reset_at_access.
+     crossing presents an access.                              from the edge after a reset edge.
+     no_access_in_reset fired at the first edge,
+     where acc_valid still showed the access.
+     lanes_off_in_reset and irq_low_after_reset
+     could never fire.
 ===  ==============================================  ========  ============================================  ============================================
 
 2 Decision recorded with the review

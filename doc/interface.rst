@@ -781,7 +781,7 @@ A retrain that completes starts another only on a trigger that arises after it h
 10.3 Link-down
 --------------
 
-A link-down happens on a training timeout in RETRAIN or WAKE, on far-end training words with LIVE = 0 while the end's own state is live (section 5.5), on a receive framing error, and when LINK_EN is written to 0 outside DISABLED and TRAIN. A receive framing error takes the link down at once in every state from INIT to RETRAIN except SLEEP. One that arises in SLEEP takes effect when the end enters WAKE, because training words sent without phy_wake_req would not wake a far end that sleeps. The end raises the LINK_DOWN interrupt, counts the event in LINK_DOWNS, and returns to TRAIN with LIVE = 0 if LINK_EN is 1, or stays in DISABLED. Each part of the end then holds the state listed in the table below until the next entry to INIT.
+A link-down happens on a training timeout in RETRAIN or WAKE, on far-end training words with LIVE = 0 while the end's own state is live (section 5.5), on a receive framing error, and when LINK_EN is written to 0 outside DISABLED and TRAIN. A receive framing error takes the link down at once in every state from INIT to RETRAIN except SLEEP. One that arises in SLEEP takes effect when the end enters WAKE. The end raises the LINK_DOWN interrupt, counts the event in LINK_DOWNS, and returns to TRAIN with LIVE = 0 if LINK_EN is 1, or stays in DISABLED. Each part of the end then holds the state listed in the table below until the next entry to INIT.
 
 ================  ==============================================================
 Part              State after a link-down
