@@ -765,6 +765,7 @@ An end in INIT, ACTIVE or IDLE_ENTRY starts a retrain on any of the following:
 - No trusted header has arrived for HEALTH_TIMEOUT cycles, when it is not zero. The health timer starts with the far end's first flit after the end's last training (section 5.5). It runs only in INIT, ACTIVE and IDLE_ENTRY, and in IDLE_ENTRY only until the far end's lanes go quiet. It restarts from zero on every trusted header and whenever it stops. The legal values of HEALTH_TIMEOUT are given in section 11.3.
 - In ACTIVE or IDLE_ENTRY, the far end's first flit after the end's last training has not arrived within TRAIN_TIMEOUT cycles of the entry to ACTIVE, when TRAIN_TIMEOUT is not zero (section 5.5).
 - A training word arrives on an active receive lane where a flit word is expected, that is after the far end's first flit (section 5.5).
+- Before the far end's first flit after the end's last training, a far training word on lane 0 with ALIGNED = 0 follows one with ALIGNED = 1 (section 5.5).
 - phy_rx_lane_up falls in INIT or ACTIVE on an active receive lane, which is one of lanes 0 to Wp-1 of the far end's width (section 5.5), whether or not the far end's first flit has arrived.
 - A trusted RETRAIN message arrives.
 - Software writes RETRAIN_REQ.
