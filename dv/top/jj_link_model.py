@@ -318,7 +318,6 @@ class WireChecker:
         self.far_ack = SEQ_MOD - 1
         self.tx = LinkCounters()
         self.rx = LinkCounters()
-        self.down_at = None
         self.reset_epoch()
 
     def reset_epoch(self):
@@ -343,31 +342,20 @@ class WireChecker:
 
     def epoch(self, live):
         """Training seen on the wire. LIVE 0 means the sender's state is fresh."""
-        if self.down_at is not None and live:
-            self.error(f"wire flit {self.down_at}: null SEQ 0 of a link-down, then training with LIVE = 1")
-        self.down_at = None
         if not live:
             self.reset_epoch()
         self.since_credit = {}
 
     def _link_down(self, record, header):
-        """A null flit that restarts SEQ at 0, as a sender does after its link-down.
-
-        The sender's own training with LIVE = 0 must follow before any data
-        flit, which confirms the link-down.
-        """
-        if header["data"]:
-            if self.down_at is not None:
-                self.error(f"wire flit {record.index}: data flit after the null SEQ 0 of a link-down "
-                           f"(wire flit {self.down_at}) and before training")
-            return
-        if header["seq"] or self.down_at is not None:
+        """A null flit that restarts SEQ at 0 and sends ACK back, as the
+        reset state of a sender's scheduler would. Flits not yet on the wire
+        at a link-down are dropped, so no such flit may be sent."""
+        if header["data"] or header["seq"]:
             return
         backwards = self.last_ack is not None and distance(header["ack"], self.last_ack) > SEQ_MOD // 2
         if self.next_new or backwards:
-            self.down_at = record.index
-            self.next_new = 0
-            self.last_ack = None
+            self.error(f"wire flit {record.index}: null flit with SEQ 0 and ACK {header['ack']} where SEQ "
+                       f"{self.next_new} and ACK {self.last_ack} are due, stamped after a link-down")
 
     def far_header(self, header):
         """A trusted header from the far end (reverse direction)."""
@@ -390,16 +378,12 @@ class WireChecker:
             self.error(f"wire flit {record.index} is not sealed (CRC or parity wrong), header {header}")
             return
 
-        # Null flits between a link-down and the training that follows it
+        # Null flits stamped after a link-down
         self._link_down(record, header)
 
         # ACK order
-        # The header stamp is registered behind the receiver, so the first
-        # null flits of a link-down can carry the old ACK before it falls to
-        # 0x3FF. Only that fall is accepted between a link-down and training.
         ack = header["ack"]
-        stale = self.down_at is not None and ack == SEQ_MOD - 1
-        if self.last_ack is not None and not stale and distance(ack, self.last_ack) > SEQ_MOD // 2:
+        if self.last_ack is not None and distance(ack, self.last_ack) > SEQ_MOD // 2:
             self.error(f"wire flit {record.index}: ACK went back from {self.last_ack} to {ack}")
         self.last_ack = ack
 

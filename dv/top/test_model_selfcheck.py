@@ -591,8 +591,8 @@ def test_idle_monitor_rules():
 # ============================================================================
 
 
-@pytest.mark.parametrize("after", ["training0", "training1", "data"])
-def test_wire_checker_link_down_nulls(after):
+@pytest.mark.parametrize("ack", [30, 0x3FF])
+def test_wire_checker_link_down_nulls(ack):
     checker = WireChecker("a", 4, 256)
     index = [0]
 
@@ -607,48 +607,17 @@ def test_wire_checker_link_down_nulls(after):
         send(seq, 20 + seq, data=True)
     send(5, 30)
     assert not checker.errors, checker.errors
-    send(0, 0x3FF)
-    send(0, 0x3FF)
-    assert not checker.errors, checker.errors
-    if after == "training0":
-        checker.epoch(0)
-        send(0, 0x3FF)
-        send(0, 0x3FF, data=True)
-        assert not checker.errors, checker.errors
-    elif after == "training1":
-        checker.epoch(1)
-        assert any("training with LIVE = 1" in text for text in checker.errors), checker.errors
-    else:
-        send(0, 0x3FF, data=True)
-        assert any("before training" in text for text in checker.errors), checker.errors
 
+    # A null of the scheduler's reset state, as once sent after a link-down
+    send(0, ack)
+    assert any("stamped after a link-down" in text for text in checker.errors), checker.errors
 
-def test_wire_checker_link_down_stale_ack():
-    checker = WireChecker("a", 4, 256)
-    index = [0]
-
-    def send(seq, ack, data=False):
-        header = (int(data) << 31) | (seq << 21) | (ack << 11) | 0x400
-        flit = seal(header, (3 | (0xAB << 16)) if data else 0)
-        checker.flit(WireFlit(index[0], flit, 16, index[0], index[0]))
-        index[0] += 1
-
+    # A training with LIVE = 0 starts SEQ and ACK again
+    checker.errors.clear()
     checker.epoch(0)
-    for seq in range(5):
-        send(seq, 20 + seq, data=True)
-    send(5, 30)
-
-    # Two null flits of the link-down with the old ACK, then 0x3FF
-    send(0, 30)
-    send(0, 30)
     send(0, 0x3FF)
+    send(0, 0x3FF, data=True)
     assert not checker.errors, checker.errors
-
-    # Outside a link-down the same fall is an error
-    checker.epoch(0)
-    send(0, 40, data=True)
-    send(1, 0x3FF)
-    assert any("ACK went back from 40 to 1023" in text for text in checker.errors), checker.errors
 
 
 def test_wire_checker_null_seq_still_checked():
