@@ -23,7 +23,8 @@ module m110_sched
     input logic                                                req_valid,
     input ctl_type_e                                           clean_type,
     input ctl_type_e                                           mutant_type,
-    input logic      [CTL_ARG_BITS-1:0]                        req_arg
+    input logic      [CTL_ARG_BITS-1:0]                        req_arg,
+    input logic                                                req_again
 );
 
   logic started = 1'b0;
@@ -59,6 +60,7 @@ module m110_sched
   assign ctl_clean.req_valid      = req_valid;
   assign ctl_clean.req_type       = clean_type;
   assign ctl_clean.req_arg        = req_arg;
+  assign ctl_clean.req_again      = req_again;
 
   assign stamp_mutant.take        = take;
   assign stamp_mutant.data        = data;
@@ -72,6 +74,7 @@ module m110_sched
   assign ctl_mutant.req_valid     = req_valid;
   assign ctl_mutant.req_type      = mutant_type;
   assign ctl_mutant.req_arg       = req_arg;
+  assign ctl_mutant.req_again     = req_again;
 
   jj_msg_sched #(
       .CLASSES(CLASSES)
