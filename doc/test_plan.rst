@@ -41,7 +41,8 @@ Flit builder              dv/unit/jj_flit_builder   CRC against the bitwise CRC 
 Message scheduler         dv/unit/jj_msg_sched      Priority, 16-header CREDIT bound, CREDIT        Written
                                                     burst, RETRY and CONTROL floods, countdown
                                                     with one RETRY, reset in traffic, one to four
-                                                    classes
+                                                    classes, a kept IDLE_ACK chosen again for the
+                                                    next header at back-to-back takes
 Replay and retry          dv/unit/replay            Window at every far DEPTH, ACK wrap and stale   Written
                                                     ACKs, selective wrap and merging, queue
                                                     overflow, go-back walk with ACKs, bank
@@ -53,7 +54,10 @@ Replay and retry          dv/unit/replay            Window at every far DEPTH, A
 Lane transmit             dv/unit/lane_tx           Striping at every width, scrambler, training    Written
                                                     words below the width, fall-through latency,
                                                     late stamp, trained marks of lanes enabled and
-                                                    trained at random against the wire words
+                                                    trained at random against the wire words, the
+                                                    flit under way ended and no flit stamped at a
+                                                    link-down at every word of a flit and sequence
+                                                    and at every width
 Lane receive              dv/unit/lane_rx           Random bit offsets, 0 to 8 words of skew at     Written
                                                     every width, returning lanes beside live ones,
                                                     faulty and lost lanes, the last flit before
@@ -105,11 +109,28 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     and with one before them, and a retrain during
                                                     a widening, with no WIDTH_REQ loaded before
                                                     the returning lanes train and one loaded just
-                                                    before the drop stamped once
+                                                    before the drop stamped once, sequences
+                                                    counted only while the far ALIGNED mark is 1
+                                                    and counted again after it falls in TRAIN,
+                                                    RETRAIN and WAKE, a retrain when that mark
+                                                    falls before the far first flit, a retrain
+                                                    within 4 cycles of a receive lane lost before
+                                                    the far first flit after a retrain, after a
+                                                    wake and in INIT after TRAIN, phy_wake_req
+                                                    throughout TRAIN after a core reset and a
+                                                    LINK_EN pulse in SLEEP, the transmit width and
+                                                    lane enables reloaded only at a sequence
+                                                    boundary after a link-down at each word of a
+                                                    sequence, and IDLE_ACK in every header that
+                                                    rules 1 to 4 leave free
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
-                                                    interrupts, counters, lane fault bits (W1C,
-                                                    a fault wins over a clear), core and APB
-                                                    reset alone, generated files up to date
+                                                    interrupts, counters, lane fault bits (W1C, a
+                                                    fault wins over a clear), core and APB reset
+                                                    alone, generated files up to date, an APB
+                                                    reset in the access phase of a write at APB
+                                                    periods of 3 to 11 ns with the bus changed
+                                                    after it, and a core reset in the cycle of a
+                                                    core access
 Retry controller before   dv/unit/replay            The retry controller clocked for 200 cycles     Written
 reset                                               with random inputs before its first reset,
                                                     with no checker firing, then model-checked
@@ -499,6 +520,42 @@ auto_width_dead_lane       End a at a quarter of LANES under full load with AUTO
                            down. Over 10,000 cycles WIDTH_FAIL is raised once and the
                            returning lanes are enabled once, the width stays, and
                            delivery, counters, widths and interrupts are checked after
+late_loss_retrain          End b retrains on RETRAIN_REQ and end a joins, with traffic   Written
+                           both ways and TRAIN_TIMEOUT 6,000, at 4-64-1 and 16-256-4. A
+                           receive lane of a loses lock for 4 cycles once b has sent 14
+                           ALIGNED sequences, and one for 12 cycles in b's last
+                           sequence. Both ends must be ACTIVE again with no link-down,
+                           and delivery, counters other than a's receive counters,
+                           credits, sequence numbers and interrupts are checked
+late_loss_wake             Both ends wake on held data with the receive lanes of b       Written
+                           locking 40 cycles late, and a receive lane of a loses lock
+                           for 12 cycles in b's seventh of 8 sequences, with the checks
+                           of late_loss_retrain
+lane_fall_first_flit       The end that completes its training first and has sent its    Written
+                           first flit loses a receive lane other than lane 0 late in
+                           the far training, after a retrain (4 cycles), a wake (12
+                           cycles) or TRAIN (12 cycles, in INIT). It must send RETRAIN
+                           or training words within 23 cycles at x16 or 26 at x4, in
+                           INIT a link-down and a new TRAIN must follow, and nothing is
+                           lost
+restart_in_sleep           With both ends in SLEEP, a core reset of a for 10 cycles or   Written
+                           a LINK_EN pulse of 50 cycles, then tx_wake, RETRAIN_REQ and
+                           one packet at a. The packet must be delivered within three
+                           TRAIN_TIMEOUT periods, with one link-down at b
+linkdown_framing           A far data flit whose second descriptor has a reserved bit    Written
+                           set, with CRC and parity made good, three times at 4-64-1
+                           and 16-256-4. The receiving end takes its link down and
+                           sends no flit stamped after it, and neither end raises
+                           PROTOCOL
+linkdown_width             A LINK_EN pulse of the far end while the PHY keeps lock,      Written
+                           with this end at a width other than SW_WIDTH (a change to x2
+                           under way, or AUTO_WIDTH held). No lane of a flit is
+                           disabled before the flit ends, and the end trains at
+                           SW_WIDTH
+idle_ack_headers           End b requests idle on a quiet link. Every header of a from   Written
+                           its first IDLE_ACK until b's lanes go quiet carries
+                           IDLE_ACK, except a CREDIT that rule 2 takes, at 16-256-4 and
+                           4-64-1
 =========================  ============================================================  ==================
 
 Every width and idle test checks exactly-once, in-order delivery with the scoreboard, the wire rules of the channel model and, unless the channel cannot predict them, the event counters. The idle monitor also fails a WIDTH_REQ or WIDTH_SWITCH that leaves an end while its idle is outstanding, and it ends the hold of an end at that end's own RETRAIN message, because a retrain drops the idle request or agreement. The channel fails a null flit whose SEQ or ACK goes back, as one stamped after a link-down would, and an ACK that goes back anywhere but at a training with LIVE = 0. The width monitor fails the first WIDTH_REQ of a widening that leaves before every returning lane has ended a complete training sequence since its enable, a countdown on the wire that anything but a link-down cuts short, and a retrain whose training starts before the switch flit. The channel follows the lane enables, brings a returning lane up after a settable lock time with its own skew and bit offset, can hold a lane down, keep a stopped lane locked or report a lane down while its words still pass, and carries phy_wake_req to the far phy_wake_det after the channel delay or withholds it. The testbench can also hold the strobe of either end low, as a PHY may, with the presented words unchanged. A flit framed on the wire that is not sealed, such as one sent at a width the far receiver does not expect, fails the check and takes no part in the sequence checks. The register rules are checked on the register block alone by the registers unit test, and hunt_register_race checks the clear and set conflicts in the running link as far as the ports bound the counting cycle.
@@ -737,6 +794,7 @@ No row's old or new text has been rewritten. The changes made to rows after thei
 - Added by hand: M137 and M138 were written on the bank address lines of the retry controller changed in this version, beside M136 from ``scripts/mutants.py draw --since``. The draw takes one row per line and finds no operator on the bank_addr line, whose arms hold part selects, so M137 swaps those arms and M138 reads read_issue for read_want on the line of M136.
 - Drawn on changed lines: M146 to M151 were drawn with ``scripts/mutants.py draw --since`` on the lines of the training control changed for design review row X1, after M144 and M145 were written on the lines that took the jobs of M101 and M131.
 - Drawn on changed lines: M155 to M166 were drawn with ``scripts/mutants.py draw --since 7ff3b0e``, one draw for each group of files named with ``--files``. They fall on the power manager (among them the line that computes width_tx_keep), the width control, lane receive and alignment, the span select, the reorder buffer and slice, the TX slot banks and the lane FIFO depth of the package. The draw finds no operator on the changed lines of the FEC decoder and the CRC pipe, and the one line of the CRC slice that it can mutate already carries M03.
+- Drawn on changed lines: M167 to M176 were drawn with ``scripts/mutants.py draw --since b2e545c`` on the lines of the training, width and idle controls, the CONTROL arbiter, the power manager, lane transmit, the message scheduler and the APB crossing changed for design review rows Z1 to Z7. The draw found an operator on changed lines of the first six alone. The power manager unit test took the place of the top-level width and idle tests in M167 to M169, M171, M174 and M175 before their first run, because the cases of rows Z6 and Z7 are in that test. M94 and M103 were dropped with their lines, which the IDLE_ACK repeat of row Z7 rewrote.
 - Numbered: M140 to M143 were drawn as the next four rows and numbered from M140, clear of rows drawn on another branch at the same time. M139 was never used.
 - Status rewritten: M18 was waived without a proof and M61 survived. Both were then proved and counted as the two waivers, and are now proved rows. M36 and M48, waived without a proof, and the survivor M75 were dropped while their lines stood in the RTL.
 
@@ -775,18 +833,18 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. The rows drawn or brought back in this version were run with ``scripts/mutants.py run`` on the lines of this version, M155 to M166 on commit 4471c80, and the proved rows with ``scripts/mutants.py prove``. M157 and M165 survived that run and were run again on commit 0579584, whose RTL is that of commit 4471c80, after a power manager test was added for M157 and M165 was given the flit builder unit test. Both are killed. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and so were the rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed, as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      126   Each by a test named in its row
+Killed      134   Each by a test named in its row
 Proved      9     M18, M61, M105, M110, M111, M112, M129, M138 and M146
 Waived      0
 Survived    1     M160, a known issue
-Dropped     29    Line gone or no build, among them M36, M48 and M75, which come
+Dropped     31    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
-Total       165
+Total       175
 ==========  ====  ================================================================
 
 The survivor is listed in the table below.
