@@ -51,9 +51,9 @@ module tb_jj_replay_buf
   // Bank sleep is internal to the buffer, and a routed netlist keeps no
   // such name, so the gate-level run does not observe it
 `ifdef JJ_GATE
-  assign bank_sleep         = '0;
+  assign bank_sleep = '0;
 `else
-  assign bank_sleep         = u_replay_buf.bank_sleep;
+  assign bank_sleep = u_replay_buf.bank_sleep;
 `endif
 
   jj_replay_buf #(
