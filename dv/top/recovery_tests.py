@@ -6,10 +6,10 @@ import math
 import os
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
 
+from control_tests import pulse_core_reset
 from idle_tests import idle_setup, sleep_both
-from jj_channel import CODE_OF_WIDTH, training_fields
+from jj_channel import training_fields
 from jj_link_model import decode_msg
 from link_env import INT_ERRORS, INT_LINK_UP, RECEIVE_COUNTERS, STATE_ACTIVE, STATE_NAMES
 from link_power import (CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_IDLE_ENTER, INT_IDLE_EXIT, INT_LINK_DOWN, INT_RETRAIN,
@@ -302,6 +302,19 @@ class Trickle:
         self.running = False
 
 
+async def sleep_after_traffic(env):
+    """Both ends up, a burst each way, then both ends in SLEEP. Returns the
+    link-down counts and a watch of the ports from that point."""
+    await power_link_up(env)
+    await set_limits(env)
+    env.offer("a", 10)
+    env.offer("b", 10)
+    await env.drain()
+    await idle_setup(env)
+    await sleep_both(env)
+    return await link_downs(env), PortWatch(env)
+
+
 # ============================================================================
 # Receive lane lost late in a retrain
 # ============================================================================
@@ -368,15 +381,7 @@ async def late_loss_wake(dut):
     lock for 12 cycles from the seventh of b's 8 sequences on. Both ends
     must be ACTIVE again without a link-down and deliver the held data."""
     env = PowerEnv(dut, delay=CHANNEL_DELAY, beat_mode="packet", release_delay=(0, 8))
-    await power_link_up(env)
-    await set_limits(env)
-    env.offer("a", 10)
-    env.offer("b", 10)
-    await env.drain()
-    await idle_setup(env)
-    await sleep_both(env)
-    base = await link_downs(env)
-    ports = PortWatch(env)
+    base, ports = await sleep_after_traffic(env)
     lane = env.rng.randrange(env.lanes)
     marks = {}
 
@@ -540,24 +545,6 @@ async def lane_fall_first_flit(dut):
 # ============================================================================
 
 
-async def core_reset(env, name, cycles):
-    end, far = env.ends[name], env.far(name)
-    await RisingEdge(env.dut.core_clk)
-    await Timer(200, unit="ps")
-    end.sig["core_rst_n"].value = 0
-    end.in_reset = True
-
-    # The reset clears the held counts of this end's transaction layer
-    env.ledgers[far].held = [0] * env.classes
-    end.discard_held()
-    await env.cycles(cycles)
-    end.sig["core_rst_n"].value = 1
-    await RisingEdge(env.dut.core_clk)
-    await RisingEdge(env.dut.core_clk)
-    end.in_reset = False
-    env.ctrl[name] = CTRL_LINK_EN | (CODE_OF_WIDTH[env.lanes] << 8)
-
-
 @cocotb.test(timeout_time=40000, timeout_unit="us")
 async def restart_in_sleep(dut):
     """Both ends sleep. End a restarts by a core reset of 10 cycles (JJ_RESTART
@@ -567,20 +554,12 @@ async def restart_in_sleep(dut):
     be delivered within three times TRAIN_TIMEOUT of the offer."""
     restart = option("JJ_RESTART", "reset")
     env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
-    await power_link_up(env)
-    await set_limits(env)
-    env.offer("a", 10)
-    env.offer("b", 10)
-    await env.drain()
-    await idle_setup(env)
-    await sleep_both(env)
-    base = await link_downs(env)
-    ports = PortWatch(env)
+    base, ports = await sleep_after_traffic(env)
     end = env.ends["a"]
 
     start = env.cycle
     if restart == "reset":
-        await core_reset(env, "a", RESET_CYCLES)
+        await pulse_core_reset(env, "a", RESET_CYCLES)
         await set_limits(env, "a")
     else:
         await end.write("CTRL", env.ctrl["a"] & ~CTRL_LINK_EN)
