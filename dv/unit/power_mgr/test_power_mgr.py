@@ -889,8 +889,8 @@ async def lane_lost_before_far_first_flit(dut):
     await bring_up(bench, 1, 1, 2)
     everything = (1 << bench.lanes) - 1
 
-    # The far receiver aligns late, so this end completes first
-    peer.align_cycles = ALIGN_CYCLES + 400
+    # The far end trains on past its count, so this end completes first
+    peer.extra = 50
     await pulse(bench, retrain_req=1)
     await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE before the far end")
@@ -906,7 +906,7 @@ async def lane_lost_before_far_first_flit(dut):
     assert peer.state == "retrain", "far training ended before the check"
     assert entered is not None and entered <= LANE_RETRAIN_LIMIT, \
         f"lost lane before the far first flit: RETRAIN after {entered} cycles"
-    peer.align_cycles = ALIGN_CYCLES
+    peer.extra = 0
     await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000, "ACTIVE")
     assert bench.events["retrain"] == 2 and bench.events["retrain_done"] == 2
     assert bench.events["link_down"] == 0
@@ -945,7 +945,7 @@ async def lane_lost_in_init_after_train(dut):
     the link down into a new TRAIN, and the link comes up."""
     bench = PowerBench(dut, 51)
     peer = Peer(bench.rng, 1)
-    peer.align_cycles = ALIGN_CYCLES + 300
+    peer.extra = 40
     await bench.start(peer, 1, train_timeout=20000, health_timeout=0)
     await bench.run_until(lambda: bench.state() == INIT, 20000, "INIT")
     await bench.run(20)
@@ -955,7 +955,7 @@ async def lane_lost_in_init_after_train(dut):
         f"lost lane in INIT: RETRAIN after {entered} cycles"
     await bench.run_until(lambda: bench.events["link_down"] == 1, 1000, "link-down on far LIVE = 0")
     assert bench.state() == TRAIN and int(dut.tx_live.value) == 0
-    peer.align_cycles = ALIGN_CYCLES
+    peer.extra = 0
     await bench.run_until(lambda: bench.state() == ACTIVE, 20000, "ACTIVE")
     assert bench.events["link_up"] == 1 and bench.events["link_down"] == 1
 
