@@ -352,9 +352,9 @@ Y3   A lane of the x4 build is deskewed by 5 to 8    Medium    The RTL alone cha
      words. The deskew tap took the slot from a                unsigned variable, and the elaboration no     jj_lane_rx_deskew on test_jj_lane_rx[4]
      size cast of the signed delay, which stays                longer holds an unknown select in the         (make gls-jj_lane_rx_deskew), which failed 9
      signed, so the elaboration for synthesis read             deskew. Found by the gate-level run of the    of 13 tests on flit data with the old tap.
-     the slots 4 to 7 as negative indices and gave             routed deskew part.                           The RTL tests of lane receive do not see it.
-     an unknown word, which the flow then dropped
-     with the slots. Verilator read them as
+     the slots 4 to 7 as negative indices and gave             routed deskew part.                           It passes all 13 on the part laid out with
+     an unknown word, which the flow then dropped                                                            the fix. The RTL tests of lane receive do
+     with the slots. Verilator read them as                                                                  not see it.
      intended, so no RTL run showed it.
 Z1   End b retrains and end a joins. A receive lane  High      Every training counts its N sequences only    Power manager unit tests
      of a loses lock for 4 cycles late in b's count            while the far ALIGNED mark on lane 0 is 1,    far_alignment_lost_in_count and

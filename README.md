@@ -58,9 +58,9 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 3a1d593, which differs from that of commit 9d396c1 in the keep of the power manager's transmit width arm, proved equal to the old expression (Juja-DLL Synthesis and Timing, section 5.5), and in the tap of the deskew delay line, which synthesis read wrongly for delays of 5 to 8 words (Juja-DLL Design Review, row Y3). Every feature of section 1 is in the RTL and tested at the top level. On that RTL `make test` (268 tests), `make coverage` and `make formal` pass in the CI run named in section 4, and coverage merged with `make long` is given below. `make synth` meets setup and hold at both corners at 16-256-4 on commit 9d396c1 and at 4-64-4 on commit 93f8428, before the deskew change, which was not synthesized again for the whole block. `make gls-top` passed on the netlist of commit 9d396c1, before both changes. `make measure` was run on commit 4471c80 and meets every target at 16-256-4. `make long` passed 71 of its 73 tests on commit 4b6bd6c. With the link model corrected one of the two failing runs passes, and the other is listed in section 4. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link, apart from the long request cluster run, in which broken flits go out on a link that is going down and whose cause has not been decided. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again (section 4). `make synth` timed the four changed units alone at 16-256-4 on this RTL, and each meets setup and hold at both corners (`u_power_mgr` 210.5 ps, `u_lane_tx` 316.1 ps, `u_msg_sched` 302.6 ps and `u_apb_cdc` 1,073.0 ps of setup slack at SS), but the whole block was not synthesized again, so the whole-block rows of `make synth` and `make gls-top` below are those of commits 9d396c1 and 93f8428, before these mends. `make measure` was run on commit 4471c80 and `make long` on commit 4b6bd6c, and neither was run again. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. CI_SENTENCE The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
 
-The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the run of `.ci/run` named in the CI time row of section 4. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
+The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the CI run of commit 3a1d593, before the mends of this version. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -82,12 +82,12 @@ The figures below were measured by the make target named in each row, each on th
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, whose RTL differs from that of this version in the two changes named above, which were not synthesized at this build (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version apart from the deskew tap: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, before the two RTL changes of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
-| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 17 of the 30 units and parts pass on the RTL of this version. This session added jj_fec_dec (98d14d9, 24,598 cells, WC setup 157.8 ps and hold 53.1 ps, BC setup 776.1 ps and hold 30.3 ps), jj_rx_unpack (93f8428, 39,346 cells, WC 63.6 and 53.1 ps, BC 597.8 and 36.4 ps), jj_power_mgr and jj_regs (93f8428), jj_reorder_slice_0 (4471c80), jj_tx_slot_fifo_low (867b40d), with jj_reorder_slice_1 and jj_tx_slot_fifo_high taking the rows of their twins. They join jj_replay_buf (9f8a075, 8 macros in columns), jj_reorder_control, jj_flit_builder_crc and jj_rx_check_seq (9d396c1), and jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync (2503210). jj_rs_enc (9e4fd29), jj_lane_tx_stripe (005bf0e) and jj_lane_rx_deskew (6a8cccc, before the deskew fix) passed on earlier RTL. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_write, jj_tx_packer_read, jj_flit_builder_low, jj_flit_builder_high, jj_rx_check_low, jj_rx_check_high and jj_lane_fifo have not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 18 of the 30 units and parts pass on the RTL of this version. The units changed in this version pass on its RTL and constraints: jj_power_mgr (dcf74b6, 4,111 cells, WC setup 185.7 ps and hold 51.4 ps, BC setup 487.4 ps and hold 43.7 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps) and jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps), while jj_lane_tx_stripe, whose run on this RTL was stopped in detailed routing at the end of the session, keeps its row of commit 005bf0e on earlier RTL. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_write, jj_tx_packer_read, jj_flit_builder_low, jj_flit_builder_high, jj_rx_check_low, jj_rx_check_high and jj_lane_fifo have not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the CI run of commit 3a1d593. Merged with the 82 runs of `make long` on commit 4b6bd6c, every unit has the same figures (Juja-DLL Coverage, section 3.1) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit 4b6bd6c, with the RTL of this version, `JJ_COVERAGE=1 make long JOBS=2` passed 71 of its 73 tests in 30 minutes at their default seeds. `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` failed on the link model's rule for the first WIDTH_REQ of a widening, because the model dropped the marks of a returning lane at its disable, where the request had been handed to the header stamp before a retrain dropped the change (Juja-DLL Design Review, row Y2). With the model corrected, `test_hunt_request_cluster_retry_first` passes, and `test_hunt_request_cluster_long[16]` fails later in the same run (section 4) | `make long` |
-| Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 165 rows, 136 of them live: 126 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M155 to M166, drawn on the RTL lines changed since commit 7ff3b0e, were run on commit 4471c80. M157 and M165, which survived that run, were run again on commit 0579584, whose RTL is that of commit 4471c80, and are killed by a new power manager unit test and by the flit builder unit test. The rows drawn or moved in this version were each run alone with `scripts/mutants.py`. In the CI run of commit 3a1d593, the RTL of this version, `make mutants` ran every live row with the same result: 126 killed, 9 proved and M160 surviving, in 1,546 s | `make mutants` |
+| Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 175 rows, 144 of them live: 134 killed, 9 proved equivalent by SymbiYosys and 1 surviving (M160, section 4) at their last run, none waived (Juja-DLL Test Plan, section 7.3). M167 to M176, drawn on the RTL lines changed for the mends of this version, were run on its RTL and are killed. MUT_SENTENCE | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -107,7 +107,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. This session's runs passed every unit and part they finished, among them `jj_fec_dec` on the RTL whose syndrome stage no longer takes the clean-null compare as a load enable, and `jj_rx_unpack`, both after earlier runs that were stopped. Lane receive is now laid out as its deskew and the rest. Detailed routing needs about 0.4 GB per thousand cells, up to 14.6 GB for a reorder half with its macros, and three runs on a machine of 24 GB were stopped by the kernel or by hand for memory: `jj_lane_tx_stripe`, `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps). None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Seven parts have not been laid out, and `jj_rs_enc`, `jj_lane_tx_stripe` and `jj_lane_rx_deskew` passed on earlier RTL only. A run of `jj_lane_rx_deskew` with the fixed tap was stopped in detailed routing, because it could not end within the session. `make gls` passed on the routed jj_fec_dec, jj_rx_unpack, jj_power_mgr and jj_regs of this session, on the mixed run of jj_reorder_slice_0, and earlier on jj_replay_buf, jj_credit_mgr, jj_msg_sched, jj_apb_cdc, jj_clock_gate and jj_reset_sync, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
+| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 GB per thousand cells, up to 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps) were stopped in detailed routing for memory, and the first run of `jj_lane_fifo` was stopped in its first iteration of detailed routing to keep the memory for the runs of the changed units. None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Seven parts have not been laid out, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed run of the routed jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9d396c1 the block misses it by 1.6 ps on the 1,920 data pins of the replay macros, which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 9d396c1 no macro pin misses hold, with 7.8 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 9d396c1, the RTL of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 23.0 ps on a path that ends at the sleep register of a replay bank, where the run of commit ae62f66 traced it from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again in this run. The reorder buffer, cut into halves and queue slices in this version, meets setup with 18.5 ps at SS timed alone, where it had 65.9 ps, and its worst path was not traced. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
