@@ -833,15 +833,15 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and so were the rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed, as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and M167 and M176 survive the CI run of commit cec24a3, and so were the rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed, as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      134   Each by a test named in its row
+Killed      132   Each by a test named in its row
 Proved      9     M18, M61, M105, M110, M111, M112, M129, M138 and M146
 Waived      0
-Survived    1     M160, a known issue
+Survived    3     M160, M167 and M176, known issues
 Dropped     31    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
 Total       175
@@ -855,6 +855,12 @@ Row    Fault                                        Why no test fails
 M160   Lane receive, live_older kept in reset       Equivalent from reset by reading, not proved. live_older
                                                     is read only ANDed with live_window, which is reset and
                                                     loads it with zero at the first valid word.
+M167   Width control, fresh_pending set in reset    No test or proof yet. The first run of the row counted
+                                                    it killed by two power manager tests that then failed on
+                                                    the clean RTL too, and the CI run with those tests mended
+                                                    found it surviving.
+M176   Training control, peer_aligned set at the    No test or proof yet, found as M167 was. The far mark
+       start of a training                          then counts as 1 until the first far word on lane 0.
 =====  ===========================================  ==========================================================
 
 A proof of M160 needs a miter that tracks the rotation, deskew and flit registers of lane receive, which have no reset, as the M111 miter does for the lane FIFO, and none has been written.
