@@ -191,6 +191,7 @@ class PowerBench:
         self.force = {}
         self.far_msgs = []
         self.extra_aligned = 0
+        self.ts_rejected = 0
         self.flit_load = 0.0
         self.switch_delay = None
         self.switch_seq = 0
@@ -304,10 +305,13 @@ class PowerBench:
         aligned = peer_mask if self.rx_aligned_cycles >= ALIGN_CYCLES else 0
         aligned |= self.extra_aligned & rx_enabled
         ts = peer.sending_training() and strobe and (rx_enabled & 1)
+        # Far training words that fail their check on a lane reach no field,
+        # while the lane keeps its alignment
+        ts_lanes = (peer_mask & rx_enabled & ~self.ts_rejected) if ts else 0
         dut.rx_aligned.value = aligned & ((1 << self.lanes) - 1)
-        dut.rx_ts_valid.value = int(bool(ts))
-        dut.rx_ts_lanes.value = (peer_mask & rx_enabled) if ts else 0
-        dut.rx_ts_framed.value = int(bool(ts)) if aligned & 1 else 0
+        dut.rx_ts_valid.value = int(ts_lanes != 0)
+        dut.rx_ts_lanes.value = ts_lanes
+        dut.rx_ts_framed.value = int(bool(ts_lanes & aligned & 1))
         dut.rx_ts_width.value = peer.width
         dut.rx_ts_depth.value = peer.depth
         dut.rx_ts_live.value = peer.live
@@ -1144,6 +1148,49 @@ async def aligned_mark_needs_far_training(dut):
     assert bench.events["retrain"] == 1 and bench.events["link_down"] == 1
     assert bench.events["train_timeout"] >= 4 and words > 4000
 
+
+@cocotb.test()
+async def far_mark_from_lane_zero(dut):
+    """Far training words of a retrain that fail their check on lane 0
+    alone, while lane 0 stays aligned, give no far ALIGNED mark. The DUT
+    trains on while no far word has reached lane 0 in this retrain, even
+    with its own ALIGNED set, and completes only after 64 whole sequences
+    from the first far word on lane 0 with ALIGNED = 1."""
+    bench = PowerBench(dut, 13)
+    peer = Peer(bench.rng, 1)
+    await bench.start(peer, 1)
+    await bring_up(bench, 1, 1, 2)
+
+    # Lane 0 loses every far training word of the retrain for 80 sequences,
+    # while the far end trains on past them
+    peer.extra = 100
+    bench.ts_rejected = 1
+    await pulse(bench, retrain_req=1)
+    await bench.run_until(lambda: bench.state() == RETRAIN, 200, "RETRAIN")
+    await bench.run_until(lambda: int(dut.rx_ts_valid.value) == 1, 400, "far training words")
+    words = 0
+    while words < 80 * SEQUENCE_WORDS:
+        await bench.step()
+        words += int(dut.rx_ts_valid.value)
+        assert bench.state() == RETRAIN and int(dut.tx_train.value) != 0, \
+            f"retrain completed with no far training word on lane 0, {words} far words"
+    assert int(dut.tx_aligned.value) == 1 and peer.mark() == 1
+    assert peer.sending_training()
+
+    # Lane 0 receives again
+    bench.ts_rejected = 0
+    await bench.run_until(lambda: int(dut.rx_ts_lanes.value) & 1 and int(dut.rx_ts_aligned.value), 40,
+                          "far ALIGNED mark on lane 0")
+    marked = bench.cycle
+    await bench.run_until(lambda: bench.state() != RETRAIN, 20000, "end of the retrain")
+    elapsed = bench.cycle - marked
+    assert elapsed >= TRAIN_SEQUENCES * SEQUENCE_WORDS, \
+        f"retrain completed {elapsed} cycles after the far ALIGNED mark reached lane 0"
+    await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                          "ACTIVE after the retrain")
+    await bench.run(500)
+    assert bench.state() == ACTIVE
+    assert bench.events["retrain"] == 1 and bench.events["link_down"] == 0
 
 
 # ============================================================================
