@@ -722,11 +722,11 @@ pending       Drawn and not yet run                            Fails the run
 
 A proved row is not a waiver. ``scripts/mutants.py prove`` runs the proof of every proved row, or of the rows named on the command line. It applies the row to a copy, gives the mutated module the suffix ``_mutant`` and runs ``dv/mutants/proofs/ID.sby``, whose miter holds the clean and the mutated unit on shared inputs as ``u_clean`` and ``u_mutant``. The proof starts with a reset cycle, because each copy starts from its own arbitrary state, and compares every output and every register of the two copies in every later cycle, so that k-induction closes the proof.
 
-These comparisons are not written by hand. Before the proof, ``scripts/mutants.py`` elaborates each task, takes the outputs of the clean copy from slang, with the outputs of its interface ports, and its registers from the Yosys netlist as read, with every element of an unpacked array and every latch as a register of its own. It writes one assertion for each into ``pairs.svh``, which the miter includes, so the comparisons follow the outputs and registers of the unit without a change to the miter. An output or register that is equal only under a condition is named in the string parameter ``UNPAIRED`` of the miter and compared there. The proof fails before it runs when a name in ``UNPAIRED`` matches no output or register of the clean copy, when a register is found in one copy only or carries no name, when the design holds a memory, or when a miter with two copies does not include ``pairs.svh``. The miters of M105, M129, M110 and M146 share one pair of power managers (``power_mgr_pair.sv``), and those of M18 and M138 share one pair of retry controllers (``retry_ctrl_pair.sv``). Each pair connects every port of both copies by name and includes ``pairs.svh`` in place of the miter. The configuration of each power manager proof places the mutated module in the mutant copy, while the retry controller pair holds the mutated module itself. The miter of a proof is a module bound into its pair, and it adds the comparisons of its ``UNPAIRED`` names and any assertion that its induction needs.
+These comparisons are not written by hand. Before the proof, ``scripts/mutants.py`` elaborates each task, takes the outputs of the clean copy from slang, with the outputs of its interface ports, and its registers from the Yosys netlist as read, with every element of an unpacked array and every latch as a register of its own. It writes one assertion for each into ``pairs.svh``, which the miter includes, so the comparisons follow the outputs and registers of the unit without a change to the miter. An output or register that is equal only under a condition is named in the string parameter ``UNPAIRED`` of the miter and compared there. The proof fails before it runs when a name in ``UNPAIRED`` matches no output or register of the clean copy, when a register is found in one copy only or carries no name, when the design holds a memory, or when a miter with two copies does not include ``pairs.svh``. The miters of M105, M129, M110, M146 and M167 share one pair of power managers (``power_mgr_pair.sv``), and those of M18 and M138 share one pair of retry controllers (``retry_ctrl_pair.sv``). Each pair connects every port of both copies by name and includes ``pairs.svh`` in place of the miter. The configuration of each power manager proof places the mutated module in the mutant copy, while the retry controller pair holds the mutated module itself. The miter of a proof is a module bound into its pair, and it adds the comparisons of its ``UNPAIRED`` names and any assertion that its induction needs.
 
 A mutant that is invisible only because of an input condition, such as an input held low after reset, carries a task that proves the condition in the unit that drives that input. A mutant that differs at an output of its unit is placed in the unit that contains it by a SystemVerilog configuration, and the reader of that output carries a task of its own. The proof counts only if every task ends in PASS by k-induction. A bounded check, a time-out (3,600 s for the tasks of one proof, the same limit as the tests of a row) or a missing proof file fails the run.
 
-The proved rows are listed in the table below. Each proof runs SymbiYosys with smtbmc and k-induction, with yices at depth 4, except M111, which needs bitwuzla at depth 3.
+The proved rows are listed in the table below. Each proof runs SymbiYosys with smtbmc and k-induction, with yices at depth 4, except M111 and M160, which need bitwuzla at depth 3.
 
 =====  ==================================  =========================================================
 Row    Fault                               Proof
@@ -762,6 +762,18 @@ M138   Retry controller, read_here on      Miter of the retry controller at DEPT
 M146   Training control, linked_q set in   Miter of two power managers at LANES 4, 8 and 16, the
        reset                               second with the mutated training control, linked_q
                                            compared outside DISABLED
+M160   Lane receive, live_older kept in    Miter of the lane receive at LANES 4, 8 and 16, the
+       reset                               registers without a reset and the descramblers taken
+                                           equal in both copies after the reset cycle, the gate
+                                           latches compared from the second edge and live_older
+                                           where live_window is set
+M167   Width control, fresh_pending set    Miter of two power managers at LANES 4, 8 and 16, the
+       in reset                            second with the mutated width control, the transmit
+                                           width, its next value and fresh_pending compared from
+                                           the first fresh training after reset, and a task at
+                                           LANES 4, 8 and 16 proving that lane transmit trains no
+                                           lane, sends no flit word and starts no switch flit on a
+                                           width held from before that training
 =====  ==================================  =========================================================
 
 The proofs on a shared pair compare the numbers of outputs and registers listed in the table below, as printed by ``scripts/mutants.py prove`` on this version. The count of a task is that of its ``pairs.svh`` and leaves out the ``UNPAIRED`` names.
@@ -774,11 +786,16 @@ M105   LANES 4, 8 and 16        140
 M110   LANES 4, 8 and 16        139, and 17 to 20 in the scheduler task at CLASSES 1 to 4
 M129   LANES 4, 8 and 16        140
 M138   DEPTH 64, 128 and 256    36
+M167   LANES 4, 8 and 16        140, and none in the lane transmit task, which has one copy
 =====  =======================  ============================================================
 
 The M110 proof covers the two readers of req_type, the power manager and the message scheduler. That no other block reads it is taken from the connections in ``jj_dll``, and is not proved.
 
 Until this version the M61 miter connected tx_trained and rx_switch_placed of both copies to implicit one-bit nets, which were not inputs of the miter, so its proof held tx_trained low above lane 0. Both are now inputs of the miter and free in every cycle. The register lists that were written by hand in the miters of M105, M110 and M129 lacked count_ready_q and init_q of the training control, which ``pairs.svh`` now compares.
+
+M160 keeps live_older of lane receive through a reset. live_older is read only ANDed with live_window, which every reset clears, and the first valid word after a reset loads live_older from the cleared live_window in both copies. The alignment window and rotation output, the deskew lines and output entries and the flit have no reset, and the descrambler takes its reset only when its lane clock ran in the reset cycle, so the miter starts each copy from its own state and takes those registers equal after the reset cycle. Its proof says nothing of copies that differ there, which two clean copies would as well.
+
+M167 sets fresh_pending of the width control in reset. A sequence end before the first training, with LINK_EN low and the PHY strobing, then loads SW_WIDTH as the transmit width in DISABLED, which a bounded check of the miter finds at step 9. Every transmit lane is disabled in that window, TX_WIDTH reads 0, and the first training from DISABLED loads SW_WIDTH in both copies at once, so no port of the link shows the difference. That lane transmit is the only reader of the transmit width is taken from the connections in ``jj_dll``, and not proved.
 
 M138 differs from the clean RTL only while a read is wanted and held back, by an offered replay not yet taken or by a clear. new_ok is low then, so no bank is enabled and only the row of a disabled bank changes. The RAM wrapper task of its proof runs at WIDTH 8 from equal contents, with the row free while the bank is disabled, and not at the 1,920 bits of a bank, because at that width the proof was still in elaboration after 16 minutes, when it was stopped, and at WIDTH 64 its base case had not ended after 15 minutes. That every data bit of the wrapper is the same logic on the shared enable, write enable, row and sleep is read from its code and not proved.
 
@@ -833,37 +850,22 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and M167 and M176 survive the CI run of commit cec24a3, and so were the rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed, as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and the CI run of commit cec24a3 found M167 and M176 surviving. M176 is now killed by the power manager unit test ``far_mark_from_lane_zero``, and M160 and M167 are proved, each run alone with ``scripts/mutants.py run`` or ``prove`` on that RTL. The rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed were run again as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      132   Each by a test named in its row
-Proved      9     M18, M61, M105, M110, M111, M112, M129, M138 and M146
+Killed      133   Each by a test named in its row
+Proved      11    M18, M61, M105, M110, M111, M112, M129, M138, M146, M160 and
+                  M167
 Waived      0
-Survived    3     M160, M167 and M176, known issues
+Survived    0
 Dropped     31    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
 Total       175
 ==========  ====  ================================================================
 
-The survivor is listed in the table below.
-
-=====  ===========================================  ==========================================================
-Row    Fault                                        Why no test fails
-=====  ===========================================  ==========================================================
-M160   Lane receive, live_older kept in reset       Equivalent from reset by reading, not proved. live_older
-                                                    is read only ANDed with live_window, which is reset and
-                                                    loads it with zero at the first valid word.
-M167   Width control, fresh_pending set in reset    No test or proof yet. The first run of the row counted
-                                                    it killed by two power manager tests that then failed on
-                                                    the clean RTL too, and the CI run with those tests mended
-                                                    found it surviving.
-M176   Training control, peer_aligned set at the    No test or proof yet, found as M167 was. The far mark
-       start of a training                          then counts as 1 until the first far word on lane 0.
-=====  ===========================================  ==========================================================
-
-A proof of M160 needs a miter that tracks the rotation, deskew and flit registers of lane receive, which have no reset, as the M111 miter does for the lane FIFO, and none has been written.
+M176 sets peer_aligned at the start of a training, so the far ALIGNED mark counts as 1 until the first far word on lane 0. The power manager unit test ``far_mark_from_lane_zero`` rejects the far training words of a retrain on lane 0 for 80 sequences while lane 1 receives them and both lanes stay aligned, and expects the retrain to go on and to end no earlier than 64 sequences after the first far word on lane 0 with ALIGNED = 1. The mutant completes the retrain on lane 1 words alone.
 
 M157 makes quiet_retrain true in the whole of IDLE_ENTRY, so an own retrain before the closing flits stop trains at once and sends no RETRAIN. A miter of M157 with the power manager pair failed its induction within seconds, on a reachable own retrain in IDLE_ENTRY, so the fault is not equivalent. The power manager unit test ``retrain_before_closing_flits`` writes RETRAIN_REQ at the agreement and again after 10 closing flits, and expects RETRAIN stamped before the first training word, which fails on the mutant. M165 raises the lane FIFO depth to 7 at x16 and 4 at x8, and three tests of the flit builder unit test fail on it with ready high and no free entry left.
 

@@ -87,7 +87,7 @@ The figures below were measured by the make target named in each row, each on th
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on the RTL of this version, commit f7f6ec3 (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit 4b6bd6c, with the RTL of this version, `JJ_COVERAGE=1 make long JOBS=2` passed 71 of its 73 tests in 30 minutes at their default seeds. `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` failed on the link model's rule for the first WIDTH_REQ of a widening, because the model dropped the marks of a returning lane at its disable, where the request had been handed to the header stamp before a retrain dropped the change (Juja-DLL Design Review, row Y2). With the model corrected, `test_hunt_request_cluster_retry_first` passes, and `test_hunt_request_cluster_long[16]` fails later in the same run (section 4) | `make long` |
-| Mutants | every survivor killed by a test or proved equivalent, at most two waived | not met: 175 rows, 144 of them live: 132 killed, 9 proved equivalent by SymbiYosys and 3 surviving (M160, M167 and M176, section 4), none waived (Juja-DLL Test Plan, section 7.3), in the run of `.ci/run` on commit cec24a3, the RTL of this version (4,020 s). M167 to M176 were drawn on the RTL lines changed for the mends of this version. | `make mutants` |
+| Mutants | every survivor killed by a test or proved equivalent, at most two waived | met on the RTL of this version, with the table's last whole run in `.ci/run` on commit cec24a3: 175 rows, 144 of them live: 133 killed, 11 proved equivalent by SymbiYosys, none surviving and none waived (Juja-DLL Test Plan, section 7.3). That run (4,020 s) found M167 and M176 surviving. M176 is now killed by the power manager unit test `far_mark_from_lane_zero`, and M160 and M167 are proved, each row run alone with `scripts/mutants.py run` on that RTL. M167 to M176 were drawn on the RTL lines changed for the mends of this version. | `make mutants`, `scripts/mutants.py run M160 M167 M176` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -115,8 +115,8 @@ The items below are open in this version. Each has its reason.
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run outside make formal, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word after a rise is not taken into the alignment window. That word is marked dead, and the alignment search tests only a window of two live words. Before this version the window was tested twice at the rotation where the search had stopped, while it still held words from before the fall. A lane that had carried training words then aligned on its old delay, and their WCOUNT could set a wrong deskew reference and a skew fault on a lane within the 8-word range (Juja-DLL Design Review, row Y1). The unit test `return_with_stale_window` fails on the RTL without the change. The property of `dv/formal/undecided/lane_first_word.sby`, that every live word enters the window, fails by design and is not run. The case needs the search to stop at the lane's own rotation, about once in 128 returns of a lane that carried training words, so in the two-end link it can arise when lanes return from a lock loss during a training. No top-level test sets it up on purpose. At the PHY strobe of 15 cycles in 16 the deskew delays shrink in the slots without a word, so there the old RTL would most likely have shown a LANE_FAULT bit and a late alignment rather than a failed training, which was found by reading and not run. |
-| Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129, M138 and M146 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M101 and M131 lost their lines to the training control changes of design review row X1 and come back as M144 and M145, and M146 to M151 were drawn on the other changed lines. The power manager unit test kills all of them except M146, which sets the flop that delays linked in reset and is proved equivalent by the miter of the power manager pair, because the state after any reset is DISABLED, where that flop is loaded with a low linked before it is read. M81, M85 and M93 lost their lines when the reorder buffer was split by half and come back as M152 to M154, which the RX checker unit tests kill, and M03, M62, M83 and M90 moved with their unchanged lines into the CRC slice and the reorder half and slice and are killed there again. M155 to M166 were drawn on the other lines changed since commit 7ff3b0e, in the power manager, width control, lane receive and alignment, span select, reorder buffer and slice, TX slot banks and the lane FIFO depth of the package. Nine were killed by the tests of their rows on the first run and M157 and M165 on a second run with new tests, and M160 survives (section 4, Surviving mutants). The changed lines of the FEC decoder and the CRC pipe hold no operator of the draw, and the one such line of the CRC slice already carries M03. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand, because the draw takes one row per line and finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
-| Surviving mutants | M167 sets fresh_pending of the width control in reset, and M176 sets peer_aligned of the training control at the start of a training, so the far mark counts as 1 until the first far word on lane 0. Both were drawn on lines changed in this version and survive their power manager unit test in the CI run of commit cec24a3, and neither has a test or proof yet. M160 keeps `live_older` of lane receive through reset. It is read only ANDed with `live_window`, which is reset and loads `live_older` with zero at the first valid word, so the fault cannot reach an output after reset, but no proof has been written. Its miter would have to track the rotation, deskew and flit registers that have no reset, as the M111 miter does for the lane FIFO. The row keeps its test and the status survived (Juja-DLL Test Plan, section 7.3). M157 and M165 survived on commit 4471c80 and are killed on commit 0579584. The power manager unit test `retrain_before_closing_flits` now retrains its own end in IDLE_ENTRY while `tx_quiet` is low, and M165 names the flit builder unit test, which fails on it (`ready` high with no credit left), in place of the package test, which never calls `lane_fifo_depth`. |
+| Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129, M138, M146, M160 and M167 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M101 and M131 lost their lines to the training control changes of design review row X1 and come back as M144 and M145, and M146 to M151 were drawn on the other changed lines. The power manager unit test kills all of them except M146, which sets the flop that delays linked in reset and is proved equivalent by the miter of the power manager pair, because the state after any reset is DISABLED, where that flop is loaded with a low linked before it is read. M81, M85 and M93 lost their lines when the reorder buffer was split by half and come back as M152 to M154, which the RX checker unit tests kill, and M03, M62, M83 and M90 moved with their unchanged lines into the CRC slice and the reorder half and slice and are killed there again. M155 to M166 were drawn on the other lines changed since commit 7ff3b0e, in the power manager, width control, lane receive and alignment, span select, reorder buffer and slice, TX slot banks and the lane FIFO depth of the package. Nine were killed by the tests of their rows on the first run and M157 and M165 on a second run with new tests, and M160 survives them and is proved equivalent (section 4, Former survivors). The changed lines of the FEC decoder and the CRC pipe hold no operator of the draw, and the one such line of the CRC slice already carries M03. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand, because the draw takes one row per line and finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
+| Former survivors | M160 keeps `live_older` of lane receive through reset, and M167 sets fresh_pending of the width control in reset. Both survive every test and are proved equivalent from reset (`scripts/mutants.py prove M160 M167`). The M160 miter takes the registers of lane receive that have no reset, and the descramblers, equal in both copies after the reset cycle. M167 changes the transmit width only in DISABLED before the first training, with every transmit lane disabled, and that lane transmit is the only reader of that width is taken from the connections of `jj_dll`, not proved. M176 sets peer_aligned of the training control at the start of a training, and survived the power manager unit test in the CI run of commit cec24a3. The new unit test `far_mark_from_lane_zero` kills it, with the far training words of a retrain rejected on lane 0 while lane 1 receives them. M176 has no top-level test, and a retrain during a far widening, whose returning lanes carry training words before lane 0 does, was reasoned about and not tested (Juja-DLL Test Plan, section 7.3). |
 | Training lengths | WAKE counts a fixed 8 whole sequences and TRAIN and RETRAIN count 64, with no register field, and every training counts only while the far ALIGNED mark on lane 0 is 1, starting again when it falls. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. A receive lane lost after the far end has completed costs one more retrain, which the fall of the far mark starts at once (Juja-DLL Interface Specification, sections 5.5 and 10.1). The wire checks of `retrain_reaches_entry`, `training_sequences` and the wake tests count every training from the arrival of the far mark to within one sequence, because the ports do not show when the mark has crossed lane receive. Before the far end's first flit any far training word on lane 0 with ALIGNED = 0 after one with ALIGNED = 1 starts a retrain, and no legal case of such a word other than a lost far alignment is known. |
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, in which the far end cannot align, lowers TRAIN_TIMEOUT to 8,192, because end a trains on until its own training timeout. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Unit port budgets | The unit runs of `make synth` and `make pnr` give inputs and outputs a delay of 30% of the period, so each side of a unit boundary may use 70% of it, and a path from a flop of one unit to a flop of another may take 140% of the period across the two runs. No run times the assembled block with wires, and `make synth` times it from register to register without wires. Timed with 50% on each side (`make synth SYNTH_BUILD=4-64-4 PORT_BUDGET=0.50 SYNTH_RETIME=1`), 12 of the 18 units at 4-64-4 miss setup at SS: every path from an input to an output of 11 units (worst -575.6 ps in the reorder buffer, from `store.wr_seq` to `stream.valid`), and paths from an input to a flop in five units (worst -190.4 ps in the RX checker). No path from a flop to an output misses. The split of the layout runs is unchanged, because a path through a unit from input to output needs a budget taken from the whole-block timing, which has not been made (Juja-DLL Synthesis and Timing, section 3.1, and Juja-DLL Design Review, row Z8). |
