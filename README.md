@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again (section 4). `make synth` timed the four changed units alone at 16-256-4 on this RTL, and each meets setup and hold at both corners (`u_power_mgr` 210.5 ps, `u_lane_tx` 316.1 ps, `u_msg_sched` 302.6 ps and `u_apb_cdc` 1,073.0 ps of setup slack at SS), but the whole block was not synthesized again, so the whole-block rows of `make synth` and `make gls-top` below are those of commits 9d396c1 and 93f8428, before these mends. `make measure` was run on commit 4471c80 and `make long` on commit 4b6bd6c, and neither was run again. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again (section 4). `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. The row of `make gls-top` below is that of commit 9d396c1, before these mends. `make measure` was run on commit 4471c80 and `make long` on commit 4b6bd6c, and neither was run again. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the CI run of commit 3a1d593, before the mends of this version. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -79,8 +79,8 @@ The figures below were measured by the make target named in each row, each on th
 | TX stream stall in a width change, full load, every single step and direct jump of the build, LANES 8 and LANES 4 | at most 48 cycles | 17 cycles at LANES 8 and at LANES 4 (x2 to x4 in both), against 16 cycles at steady x2 | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | TX latency at LANES 8 and LANES 4, no gap pending, at the widest width, at the width below after a narrowing and back after a widening | at most 12 cycles, as at x16 | missed below x8: 12 cycles at x8, 14 cycles at x4 after a narrowing and 12 cycles at x8 after a widening (LANES 8), 14 cycles at x4, 18 cycles at x2 after a narrowing and 14 cycles at x4 after a widening (LANES 4), RX latency 13 cycles in every case | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | RX latency, same runs | at most 16 cycles, as at x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
-| Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 23.0 ps and hold 13.0 ps (SS), setup 714.4 ps and hold 27.3 ps (FF), 585,664 cells with 64 macros, with no macro pin missing hold (worst 7.8 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 9d396c1, whose RTL differs from that of this version in the two changes named above, which were not synthesized at this build (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
-| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 93f8428, the RTL of this version apart from the deskew tap: setup 115.6 ps and hold 13.0 ps (SS), setup 737.8 ps and hold 27.3 ps (FF), 421,450 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.6 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins. The worst setup path runs from the input `phy_tx_strobe` to a flop of the power manager. Commit 9d396c1 missed setup by 11.8 ps on a path from the same input through the power manager's transmit width arm to the lane output, which the power manager no longer has (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
+| Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 27.0 ps and hold 13.0 ps (SS), setup 734.0 ps and hold 27.3 ps (FF), 586,559 cells with 64 macros, with no macro pin missing hold (worst 7.7 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 87c3c29, whose RTL is that of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
+| Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 87c3c29, whose RTL is that of this version: setup 41.0 ps and hold 13.0 ps (SS), setup 702.5 ps and hold 27.3 ps (FF), 423,033 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.7 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins (-5.3 ps at FF). The worst setup path runs from the input `phy_tx_strobe` through lane transmit, the message scheduler and the power manager to the flop `train_over` of the training control, 31 cells deep, where the run of commit 93f8428, before the mends of this version, met setup between the same two points with 115.6 ps (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, before the two RTL changes of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 18 of the 30 units and parts pass on the RTL of this version. The units changed in this version pass on its RTL and constraints: jj_power_mgr (dcf74b6, 4,111 cells, WC setup 185.7 ps and hold 51.4 ps, BC setup 487.4 ps and hold 43.7 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps) and jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps), while jj_lane_tx_stripe, whose run on this RTL was stopped in detailed routing at the end of the session, keeps its row of commit 005bf0e on earlier RTL. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_write, jj_tx_packer_read, jj_flit_builder_low, jj_flit_builder_high, jj_rx_check_low, jj_rx_check_high and jj_lane_fifo have not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the CI run of commit 3a1d593. Merged with the 82 runs of `make long` on commit 4b6bd6c, every unit has the same figures (Juja-DLL Coverage, section 3.1) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
@@ -108,9 +108,9 @@ The items below are open in this version. Each has its reason.
 | Item | Status |
 |---|---|
 | Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 GB per thousand cells, up to 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps) were stopped in detailed routing for memory, and the first run of `jj_lane_fifo` was stopped in its first iteration of detailed routing to keep the memory for the runs of the changed units. None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Seven parts have not been laid out, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed run of the routed jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
-| Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 9d396c1 the block misses it by 1.6 ps on the 1,920 data pins of the replay macros, which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 9d396c1 no macro pin misses hold, with 7.8 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this now includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this change marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, now has a generated clock on that output and meets every check. |
-| Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 9d396c1, the RTL of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 23.0 ps on a path that ends at the sleep register of a replay bank, where the run of commit ae62f66 traced it from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again in this run. The reorder buffer, cut into halves and queue slices in this version, meets setup with 18.5 ps at SS timed alone, where it had 65.9 ps, and its worst path was not traced. |
-| Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 is then reported as starting at `u_datapath_gate/clk_gated`, and the depth column counts the ICG cell (43 where the path has 42 cells after its start flop). The slack figures are not affected. |
+| Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 87c3c29 the block misses it by 1.7 ps on the 1,920 data pins of the replay macros (5.3 ps in the unit run of `u_replay_buf`), which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 87c3c29 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this check marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, has a generated clock on that output and meets every check. |
+| Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 87c3c29, whose RTL is that of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 27.0 ps on a path that ends at the sleep register of replay bank 3, where the run of commit ae62f66 traced the worst path from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again. The reorder buffer meets setup with 140.3 ps at SS timed alone, where the run of commit 9d396c1 on the same reorder RTL gave 18.5 ps, and neither the difference nor its worst path was traced. |
+| Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 in the run of commit 9d396c1 was reported as starting at `u_datapath_gate/clk_gated`, and the depth column counted the ICG cell (43 where the path had 42 cells after its start flop). The start of the worst path of the run of commit 87c3c29 was not read. The slack figures are not affected. |
 | Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9d396c1, the RTL of this version, in one run of the target (2,908 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word. That run's macro model gave X on a cycle without `ce_in`, and `bringup` sends no replay, so it did not reach the held read port of the row on the gate-level macro model. The netlist comes from a `make synth` run that missed setup at 4-64-4 (row on the whole block at 4-64-4). The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run outside make formal, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
