@@ -51,14 +51,14 @@ The checks need Verilator 5.052, Yosys with read_slang, slang, Verible and Symbi
 | `make synth` | ASAP7 synthesis of each unit and timing of the whole `jj_dll` with its RAM macros at `SYNTH_BUILD` (16-256-4 by default), at the slow and fast corners, not part of CI |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of each unit of the 4-64-4 build in turn, or of one, from one config and the SDC of synthesis, not part of CI |
 | `make gls` | The routed netlist of each laid-out unit on its own unit testbench, and that of a layout part of one submodule on its unit's testbench with the rest of the unit as RTL, not part of CI |
-| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of the top-level test `bringup` as that netlist in Icarus through cocotb (about 31 minutes in all, at most 7.1 GB in one step), not part of CI |
+| `make gls-top` | The synthesized netlist of the whole `jj_dll` at 4-64-4 from X through reset in Icarus, then both ends of the top-level test `bringup` as that netlist in Icarus through cocotb (785 s in its last run, at most 7.0 GB in one step), not part of CI |
 | `make tables`, `make regs` | Regenerate the constant tables and the register files and fail on a difference |
 
 Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go under `build/`, or under the folder given by `BUILD_DIR`.
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again (section 4). `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. The row of `make gls-top` below is that of commit 9d396c1, before these mends. `make measure` was run on commit 4471c80 and `make long` on commit 4b6bd6c, and neither was run again. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593, including that of `make gls-top`, give wrong words on a lane deskewed by 5 to 8 words.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again (section 4). `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` was run on commit 4471c80 and `make long` on commit 4b6bd6c, and neither was run again. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` and `make formal` rows come from the CI run of commit 3a1d593, before the mends of this version. The `make measure` rows were measured on commit 4471c80, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option added after that commit. Against the earlier run on commit f7f6ec3 only the step of the longest stall, the sleep share and the wake time changed. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -81,7 +81,7 @@ The figures below were measured by the make target named in each row, each on th
 | RX latency, same runs | at most 16 cycles, as at x16 | 13 cycles in each of the six cases | `make measure MEASURE_LANES=8`, `make measure MEASURE_LANES=4` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 27.0 ps and hold 13.0 ps (SS), setup 734.0 ps and hold 27.3 ps (FF), 586,559 cells with 64 macros, with no macro pin missing hold (worst 7.7 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 87c3c29, whose RTL is that of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 87c3c29, whose RTL is that of this version: setup 41.0 ps and hold 13.0 ps (SS), setup 702.5 ps and hold 27.3 ps (FF), 423,033 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.7 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins (-5.3 ps at FF). The worst setup path runs from the input `phy_tx_strobe` through lane transmit, the message scheduler and the power manager to the flop `train_over` of the training control, 31 cells deep, where the run of commit 93f8428, before the mends of this version, met setup between the same two points with 115.6 ps (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
-| Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed at commit 9d396c1, before the two RTL changes of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 2,908 s at a peak of 7.2 GB | `make gls-top` |
+| Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed on commit 671046c, the RTL of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 785 s at a peak of 7.0 GB (Juja-DLL Synthesis and Timing, section 11.3) | `make gls-top` |
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 18 of the 30 units and parts pass on the RTL of this version. The units changed in this version pass on its RTL and constraints: jj_power_mgr (dcf74b6, 4,111 cells, WC setup 185.7 ps and hold 51.4 ps, BC setup 487.4 ps and hold 43.7 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps) and jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps), while jj_lane_tx_stripe, whose run on this RTL was stopped in detailed routing at the end of the session, keeps its row of commit 005bf0e on earlier RTL. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_write, jj_tx_packer_read, jj_flit_builder_low, jj_flit_builder_high, jj_rx_check_low, jj_rx_check_high and jj_lane_fifo have not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common, where the two lines of the lane FIFO depth function of the package, evaluated at elaboration, count as not run) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, in the CI run of commit 3a1d593. Merged with the 82 runs of `make long` on commit 4b6bd6c, every unit has the same figures (Juja-DLL Coverage, section 3.1) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
@@ -111,7 +111,7 @@ The items below are open in this version. Each has its reason.
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 87c3c29 the block misses it by 1.7 ps on the 1,920 data pins of the replay macros (5.3 ps in the unit run of `u_replay_buf`), which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 87c3c29 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this check marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 87c3c29, whose RTL is that of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 27.0 ps on a path that ends at the sleep register of replay bank 3, where the run of commit ae62f66 traced the worst path from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again. The reorder buffer meets setup with 140.3 ps at SS timed alone, where the run of commit 9d396c1 on the same reorder RTL gave 18.5 ps, and neither the difference nor its worst path was traced. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 in the run of commit 9d396c1 was reported as starting at `u_datapath_gate/clk_gated`, and the depth column counted the ICG cell (43 where the path had 42 cells after its start flop). The start of the worst path of the run of commit 87c3c29 was not read. The slack figures are not affected. |
-| Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 9d396c1, the RTL of this version, in one run of the target (2,908 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word. That run's macro model gave X on a cycle without `ce_in`, and `bringup` sends no replay, so it did not reach the held read port of the row on the gate-level macro model. The netlist comes from a `make synth` run that missed setup at 4-64-4 (row on the whole block at 4-64-4). The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
+| Whole-block netlist (`make gls-top`) | Passed at 4-64-4 on the netlist synthesized from commit 671046c, the RTL of this version, in one run of the target (785 s). The netlist starts from X in Icarus and leaves reset with every control output known, and its `ID` read returns 4A4A0100. The two-end `bringup` test then passed with both ends as that netlist in Icarus through cocotb, from random initial values of every flop, latch and macro word, with the macro model that holds its read data on a cycle without `ce_in`. `bringup` sends no replay, so it does not reach the held read port of the row on the gate-level macro model, and no other top-level test has run on the netlist. The Verilator form of the link test (`GLS_TOP_SIM=verilator`) needs about 9.5 GB to verilate and has not completed a run of the target. See the Juja-DLL Synthesis and Timing, section 11. |
 | Formal | `make formal` proves the CRC pipeline, RS encoder, FEC decoder (in three parts, chained by argument, with no end-to-end proof), credit manager, retry controller, replay buffer with its banks at DEPTH 64, 128 and 256, reorder buffer at DEPTH 64, APB crossing and the gate enables. The reorder proof (release in order, once, never past a hole, within DEPTH/2 + 8 cycles once the oldest flit is delivered, and one flit per cycle behind a filled hole while no skid is full with an arrival to park) closes by k-induction at DEPTH 64 only. On the previous reorder design it also closed at 128, run outside make formal, and was not decided at 256 in 30 minutes. The sleep gate is proved up to the sleep decision of the idle control only. The CRC proof covers 123 of 1,952 single-bit spans. See the Juja-DLL Formal Proofs. |
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word after a rise is not taken into the alignment window. That word is marked dead, and the alignment search tests only a window of two live words. Before this version the window was tested twice at the rotation where the search had stopped, while it still held words from before the fall. A lane that had carried training words then aligned on its old delay, and their WCOUNT could set a wrong deskew reference and a skew fault on a lane within the 8-word range (Juja-DLL Design Review, row Y1). The unit test `return_with_stale_window` fails on the RTL without the change. The property of `dv/formal/undecided/lane_first_word.sby`, that every live word enters the window, fails by design and is not run. The case needs the search to stop at the lane's own rotation, about once in 128 returns of a lane that carried training words, so in the two-end link it can arise when lanes return from a lock loss during a training. No top-level test sets it up on purpose. At the PHY strobe of 15 cycles in 16 the deskew delays shrink in the slots without a word, so there the old RTL would most likely have shown a LANE_FAULT bit and a late alignment rather than a failed training, which was found by reading and not run. |
@@ -132,7 +132,7 @@ The items below are open in this version. Each has its reason.
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
 | Layout cuts | The flit builder and the RX checker cut their CRC pipe along the span into two slices, the reorder buffer holds each half in a submodule and its output queue in two bit slices, and the TX slot FIFO holds its banks in two groups, so that each can be laid out in parts (Juja-DLL Architecture, and Juja-DLL Synthesis and Timing, section 8.3). The registers and ports are meant to be the same as before. Yosys equivalence checks of the flattened units at 4-64-4 proved the slot FIFO (10,272 signal bits). The reorder buffer was proved at DEPTH 64 with its payload narrowed to 64 bits, assuming two invariants that its proof asserts, and the check at 1,920 bits was not decided in 20 minutes. The whole flit builder and RX checker did not finish in 20 minutes, so each was checked in two parts at 4-64-4 (`syn/equiv/run.sh`). The CRC pipe of each unit was proved equal to the flat pipe before the cut, and each unit with its pipe cut out was proved equal to the unit before the cut, in at most 23 minutes per check. These checks model the clock gate as a latch and an AND, so they also prove that the nine gates of a sliced pipe load its registers as its three gates did before. The units were not checked in one piece, and the reorder buffer at 1,920 bits rests on its unit tests and proofs. |
 | Gate-level macro model | The replay buffer offers a payload on the read port of an idle bank, which it keeps awake until the take, so it relies on the RAM macro holding its read data while not enabled. The RAM wrapper's RTL model holds it, while the platform's behavioural model of `fakeram7_64x256` gives unknown data on a cycle without `ce_in`. `make gls` now models the hold. With the platform's behaviour the routed jj_replay_buf fails every one of its 8 unit tests on a payload compare, and with the hold it passes them all. No datasheet of the macro states either behaviour. |
-| Netlists before the deskew fix | Until commit 3a1d593 the tap of the deskew delay line took its slot from a size cast of the signed delay, which stays signed, so the elaboration for synthesis read the delays 5 to 8 as negative indices and selected an unknown word, while Verilator read them as intended. The routed `jj_lane_rx_deskew` of commit 6a8cccc kept only slots 0 to 3 of each lane's line and failed 9 of the 13 tests of `test_jj_lane_rx[4]` on flit data in its mixed gate-level run (Juja-DLL Design Review, row Y3). The slot is now an unsigned variable, and the elaboration of the deskew holds no unknown select. The whole-block figures of `make synth` and the netlist of `make gls-top` were made before the fix and were not made again. No RTL test can see such a difference, and only a gate-level run of the deskew shows it. |
+| Netlists before the deskew fix | Until commit 3a1d593 the tap of the deskew delay line took its slot from a size cast of the signed delay, which stays signed, so the elaboration for synthesis read the delays 5 to 8 as negative indices and selected an unknown word, while Verilator read them as intended. The routed `jj_lane_rx_deskew` of commit 6a8cccc kept only slots 0 to 3 of each lane's line and failed 9 of the 13 tests of `test_jj_lane_rx[4]` on flit data in its mixed gate-level run (Juja-DLL Design Review, row Y3). The slot is now an unsigned variable, and the elaboration of the deskew holds no unknown select. The whole-block figures of `make synth` and the netlist of `make gls-top` were made again after the fix, on commits 87c3c29 and 671046c, and `bringup` does not deskew a lane by 5 to 8 words. No RTL test can see such a difference, and only a gate-level run of the deskew shows it. |
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 4471c80. The script prints these figures without a limit, because the Interface Specification states the limits at x16 only, and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
