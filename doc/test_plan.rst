@@ -619,7 +619,7 @@ Registers               Every interrupt bit, counter saturation, counter clear w
 5 Measured targets
 ==================
 
-Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. ``make measure`` runs the tests measure_latency, measure_goodput and measure_errors of dv/top/link_tests.py and the tests of dv/top/measure_tests.py through a script in dv/top, prints every figure against its limit, and the figures are recorded in the README. With MEASURE_LANES at 8 or 4 it runs only measure_latency, measure_width_stall and measure_width_latency, at that build, and prints the latency figures without a limit, because the latency limits hold at x16 (Juja-DLL Interface Specification, section 2.8).
+Each target of the requirements is measured and printed by a make target, as listed in the table below. A missed figure is listed in the known issues with its value. ``make measure`` runs the tests measure_latency, measure_goodput and measure_errors of dv/top/link_tests.py and the tests of dv/top/measure_tests.py through a script in dv/top, prints every figure against its limit, and the figures are recorded in the README. With MEASURE_LANES at 8 or 4 it runs only measure_latency, measure_width_stall and measure_width_latency, at that build, and prints the latency figures against the limits of x16, which the Juja-DLL Interface Specification, section 2.8, states at that width only, marking a figure above them MISSED.
 
 The error-rate runs make 200 wire flits uncorrectable in each direction, one at a random position in every 1,000 wire flits, while end a sends at full load with 64-byte to 4 KiB packets. Goodput is the rate of new packet slots on the wire in that window against the rate of an error-free window of 8,000 cycles at the same channel delay, and the flits sent per bad flit are the replayed data flits over the data flits that failed. The package channel is 8 cycles each way. The 400 ns round trip is taken as a channel delay of 107 cycles each way, with RETRY_TIMEOUT raised to 320 cycles so that it exceeds the request round trip.
 
