@@ -3,15 +3,20 @@
 # ============================================================================
 
 import os
+from collections import Counter
 
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from idle_tests import finish_idle, idle_setup, sleep_both, wake_both
 from jj_channel import CODE_OF_WIDTH, FLIT_BYTES, rs_parity
+from jj_link_model import CONTROL_NAMES
 from link_env import INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, STATE_NAMES
-from link_power import (CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_LINK_DOWN, INT_RETRAIN, INT_TRAIN_TIMEOUT,
-                        INT_WIDTH_CHANGE, INT_WIDTH_FAIL, STATE_RETRAIN, PowerEnv, lane_mask, power_link_up)
+from link_power import (ALLOWED_IDLE, ALLOWED_WIDTH, CMD_RETRAIN_REQ, CTRL_LINK_EN, INT_LINK_DOWN, INT_RETRAIN,
+                        INT_TRAIN_TIMEOUT, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, STATE_RETRAIN, PowerEnv, lane_mask,
+                        power_link_up)
 from retrain_tests import finish_retrain, retrain_link_up, wait_training
+from width_tests import finish_width
 
 # ============================================================================
 # Limits
@@ -405,3 +410,145 @@ async def auto_width_dead_lane(dut):
     for name in "ab":
         await env.check_width(name)
     env.finish()
+
+
+# ============================================================================
+# CONTROL repeats at the smallest RETRY_TIMEOUT
+# ============================================================================
+
+# One request per setting, each of 0 and 1 twice, and 2 and 4 to show that
+# the spacing follows the register one cycle per count
+REPEAT_SWEEP = (1, 0, 2, 4, 0, 1)
+REPEAT_SPACINGS = 24
+REPEAT_LIMIT = 2000
+
+# Cycles from the return of the APB write until the value has crossed into
+# the core clock and every running repeat timer has been loaded with it
+REPEAT_SETTLE = 40
+RETRY_TIMEOUT_RESET = 0x100
+
+
+def is_request(kind):
+    def check(header):
+        message = header & 0x7FF
+        return not message & 0x600 and (message >> 5) & 0xF == kind
+    return check
+
+
+def spread(spacings):
+    counts = Counter(spacings)
+    return " ".join(f"{spacing}x{counts[spacing]}" for spacing in sorted(counts))
+
+
+async def repeat_round(env, message, value, stamps):
+    """One request of end a timed wholly at RETRY_TIMEOUT value, lost at b
+    until enough repeats are seen, then let through and answered."""
+    a = env.ends["a"]
+    kind = "IDLE_REQ" if message == "idle" else "WIDTH_REQ"
+    narrow = env.lanes // 2
+    await a.write("RETRY_TIMEOUT", value)
+    env.plans["a"].forced_header = is_request(CONTROL_NAMES.index(kind))
+    env.plans["a"].enabled = True
+    stamps.clear()
+    if message == "idle":
+        await env.set_ctrl("a", idle=True)
+    else:
+        await env.set_ctrl("a", width=narrow)
+
+    start = env.cycle
+    while len(stamps) <= REPEAT_SPACINGS:
+        assert env.cycle - start < REPEAT_LIMIT, \
+            (f"end a sent {len(stamps)} {kind} in {REPEAT_LIMIT} cycles at RETRY_TIMEOUT {value}, "
+             f"state {STATE_NAMES[await a.state()]}")
+        env.check()
+        await env.cycles(10)
+    kept = stamps[:REPEAT_SPACINGS + 1]
+    assert all(stamp[3] for stamp in kept), f"a {kind} of end a reached end b: {kept}"
+    state = await env.ends["b"].state()
+    assert state == STATE_ACTIVE, f"end b {STATE_NAMES[state]} while a repeats {kind}"
+
+    # The next request that reaches b is answered once
+    await a.write("RETRY_TIMEOUT", RETRY_TIMEOUT_RESET)
+    await env.cycles(REPEAT_SETTLE)
+    env.plans["a"].forced_header = None
+    if message == "idle":
+        await sleep_both(env, limit=2 * RETRY_TIMEOUT_RESET + 5000)
+        await env.set_ctrl("a", idle=False)
+        env.offer("a", 4)
+        await wake_both(env)
+    else:
+        await env.wait_width("a", narrow, limit=2 * RETRY_TIMEOUT_RESET + 6000)
+        await env.set_ctrl("a", width=env.lanes)
+        await env.wait_width("a", env.lanes)
+    await env.drain()
+    await env.settle()
+    return [later[0] - earlier[0] for earlier, later in zip(kept, kept[1:])], \
+        [later[1] - earlier[1] for earlier, later in zip(kept, kept[1:])]
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def control_repeat_spacing(dut):
+    """End a makes one IDLE_REQ or narrowing WIDTH_REQ (JJ_MESSAGE idle or
+    width) at each RETRY_TIMEOUT of REPEAT_SWEEP, written before the
+    request. Every flit of a that carries the request fails its CRC check
+    at b, so b never answers and a repeats. The repeats at RETRY_TIMEOUT 0
+    must be spaced as those at 1, because 0 acts as 1, and each further
+    count must add one cycle. The request is then let through and the
+    handshake ends as usual."""
+    message = option("JJ_MESSAGE", "idle")
+    kind = "IDLE_REQ" if message == "idle" else "WIDTH_REQ"
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 20))
+    await power_link_up(env)
+    await env.ends["b"].write("CRC_THRESHOLD", 0)
+    if message == "idle":
+        await idle_setup(env, "")
+    env.offer("a", 20)
+    env.offer("b", 20)
+    await env.drain()
+    await env.settle()
+
+    # Wire cycle, word slot and index of every request of a
+    stamps = []
+
+    def heard(record, seen, fields):
+        if seen == kind:
+            stamps.append((record.first_cycle, record.first_strobe, record.index, record.corrupted))
+    env.hooks["a"].append(heard)
+
+    spacings = {value: [] for value in REPEAT_SWEEP}
+    slots = {value: [] for value in REPEAT_SWEEP}
+    first = {value: [] for value in REPEAT_SWEEP}
+    for value in REPEAT_SWEEP:
+        cycles, words = await repeat_round(env, message, value, stamps)
+        spacings[value] += cycles
+        slots[value] += words
+        first[value].append(cycles[0])
+    env.hooks["a"].remove(heard)
+    for value in sorted(spacings):
+        dut._log.info("%s at RETRY_TIMEOUT %d: first repeat after %s cycles, spacing in cycles %s (mean %.2f), "
+                      "in word slots %s", kind, value, first[value], spread(spacings[value]),
+                      sum(spacings[value]) / len(spacings[value]), spread(slots[value]))
+
+    # The most common spacing is that of a repeat that no strobe gap and
+    # no CREDIT due by rule 2 of the header stamp has delayed, and the mean
+    # takes in the delayed ones
+    usual = {value: Counter(found).most_common(1)[0][0] for value, found in spacings.items()}
+    mean = {value: sum(found) / len(found) for value, found in spacings.items()}
+    problems = []
+    if usual[0] != usual[1] or abs(mean[0] - mean[1]) >= 0.5:
+        problems.append(f"{kind} repeats at RETRY_TIMEOUT 0 are spaced {spread(spacings[0])} cycles "
+                        f"(usually {usual[0]}, mean {mean[0]:.2f}), at RETRY_TIMEOUT 1 {spread(spacings[1])} "
+                        f"(usually {usual[1]}, mean {mean[1]:.2f}), where 0 acts as 1")
+    for value, found in spacings.items():
+        if value > 1 and usual[value] - usual[1] != value - 1:
+            problems.append(f"{kind} repeats at RETRY_TIMEOUT {value} are usually spaced {usual[value]} cycles, "
+                            f"against {usual[1]} at 1")
+        if min(found) < max(value, 1):
+            problems.append(f"{kind} repeated after {min(found)} cycles at RETRY_TIMEOUT {value}")
+    assert not problems, "\n".join(problems)
+
+    allowed = (ALLOWED_IDLE if message == "idle" else ALLOWED_WIDTH) | INT_ERRORS
+    if message == "idle":
+        await finish_idle(env, allowed)
+    else:
+        await finish_width(env, allowed)

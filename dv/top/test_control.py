@@ -33,3 +33,9 @@ def test_crc_short_window(window, threshold, burst):
 
 def test_auto_width_dead_lane():
     run("auto_width_dead_lane")
+
+
+# Repeats of an unanswered request at RETRY_TIMEOUT 0, 1, 2 and 4
+@pytest.mark.parametrize("message", ["idle", "width"])
+def test_control_repeat_spacing(message):
+    run("control_repeat_spacing", JJ_MESSAGE=message)
