@@ -520,6 +520,12 @@ auto_width_dead_lane       End a at a quarter of LANES under full load with AUTO
                            down. Over 10,000 cycles WIDTH_FAIL is raised once and the
                            returning lanes are enabled once, the width stays, and
                            delivery, counters, widths and interrupts are checked after
+control_repeat_spacing     One IDLE_REQ or narrowing WIDTH_REQ of end a at each          Written
+                           RETRY_TIMEOUT of 1, 0, 2, 4, 0 and 1, with every flit that
+                           carries it failing its CRC check at b, so that a repeats it.
+                           The usual spacing of 24 repeats and its mean must be the
+                           same at 0 as at 1, each further count must add one cycle,
+                           and the handshake then ends as usual
 late_loss_retrain          End b retrains on RETRAIN_REQ and end a joins, with traffic   Written
                            both ways and TRAIN_TIMEOUT 6,000, at 4-64-1 and 16-256-4. A
                            receive lane of a loses lock for 4 cycles once b has sent 14
