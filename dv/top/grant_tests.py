@@ -1,5 +1,5 @@
 # ============================================================================
-# grant_tests.py : Width grants that arrive stale or meet a retrain
+# grant_tests.py : Width grants that arrive stale, meet a retrain or never come
 # ============================================================================
 
 import os
@@ -7,10 +7,13 @@ import os
 import cocotb
 
 from countdown_retrain_tests import presented_header
-from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE, WORD_MASK
-from jj_link_model import decode_msg
+from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE, WORD_MASK, training_fields
+from jj_link_model import ExpectedBeat, decode_msg
 from link_env import INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, STATE_NAMES, Watchdog
-from link_power import INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv, power_link_up
+from link_power import (CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
+                        lane_mask, power_link_up)
+from linkdown_tests import (FAULT_BITS, FAULT_SLOT, INT_RX_FRAMING, LOCK_HOLD, PACKET_SLOTS, RELINK_LIMIT,
+                            descriptor_fault)
 from width_tests import change
 
 # Register values written by these tests
@@ -572,3 +575,301 @@ async def grant_in_flight_retrain(dut):
         except AssertionError as failure:
             failures.append(f"end of the sweep: {failure}")
     assert not failures, "\n".join(failures) + "\nOrderings:\n" + "\n".join(reached)
+
+
+# ============================================================================
+# Widening dropped while its returning lanes train
+# ============================================================================
+
+SEQUENCE_WORDS = 8
+DROP_LIMIT     = 8000
+FAIL_TIMEOUT   = 800
+START_LIMIT    = 2000
+DROP_DELAY     = 64
+DROP_EVENTS    = {"retrain": INT_RETRAIN, "linkdown": INT_LINK_DOWN, "framing": INT_LINK_DOWN,
+                  "timeout": INT_WIDTH_FAIL}
+
+
+class TrainingRuns:
+    """Runs of training words on the returning lanes of end a, taken at its
+    PHY transmit port in the strobe cycles.
+
+    A run starts at a word with WCOUNT a multiple of 8 and ends at the word
+    with RESEED = 1, whether the lane is then disabled or carries other
+    words (section 5.5). WCOUNT advances by one word slot inside a run.
+    """
+
+    def __init__(self, env, lanes):
+        self.env = env
+        self.lanes = lanes
+        self.last = {lane: None for lane in lanes}
+        self.stops = []
+        self.errors = []
+        self.label = None
+        self.falls = {lane: [] for lane in lanes}
+        self.irq_rises = []
+        self.enables = 0
+        self.irq = 0
+        env.directions["a"].watchers.append(self._strobe)
+        env.sample(self._sample)
+
+    def _sample(self, cycle):
+        end = self.env.ends["a"]
+        enables = int(end.sig["phy_tx_lane_en"].value)
+        for lane in self.lanes:
+            if (self.enables & ~enables) >> lane & 1:
+                self.falls[lane].append(cycle)
+        self.enables = enables
+        irq = int(end.sig["irq"].value)
+        if irq and not self.irq:
+            self.irq_rises.append(cycle)
+        self.irq = irq
+
+    def _strobe(self, cycle, words, lane_en):
+        for lane in self.lanes:
+            enabled = lane_en >> lane & 1
+            fields = training_fields(words[lane]) if enabled else None
+            last = self.last[lane]
+            if fields is None:
+                if last is not None and self.label is not None:
+                    self.stops.append({"label": self.label, "lane": lane, "cycle": last[0], "wcount": last[1],
+                                       "reseed": last[2], "seen": cycle,
+                                       "how": "other word" if enabled else "disabled"})
+                self.last[lane] = None
+                continue
+            wcount, reseed = fields["wcount"], fields["reseed"]
+            if last is None:
+                if wcount % SEQUENCE_WORDS:
+                    self.errors.append(f"{self.label}: lane {lane} starts training at cycle {cycle} with WCOUNT "
+                                       f"{wcount}, word {wcount % SEQUENCE_WORDS} of a sequence")
+            elif wcount != (last[1] + 1) % 32:
+                self.errors.append(f"{self.label}: lane {lane} WCOUNT {last[1]} then {wcount} at cycle {cycle}")
+            if fields["lane"] != lane or reseed != int(wcount % SEQUENCE_WORDS == SEQUENCE_WORDS - 1):
+                self.errors.append(f"{self.label}: lane {lane} training word at cycle {cycle} with LANE "
+                                   f"{fields['lane']}, WCOUNT {wcount} and RESEED {reseed}")
+            self.last[lane] = (cycle, wcount, reseed)
+
+    def fall_after(self, lane, cycle):
+        return next((fall for fall in self.falls[lane] if fall >= cycle), None)
+
+    def drop_after(self, cycle):
+        return next((rise for rise in self.irq_rises if rise >= cycle), None)
+
+    def cut(self, stop):
+        return stop["wcount"] % SEQUENCE_WORDS != SEQUENCE_WORDS - 1
+
+    def describe(self, stop):
+        fall = self.fall_after(stop["lane"], stop["cycle"])
+        return (f"{stop['label']}: lane {stop['lane']} last training word at cycle {stop['cycle']} with WCOUNT "
+                f"{stop['wcount']} (word {stop['wcount'] % SEQUENCE_WORDS} of 0 to 7, RESEED {stop['reseed']}), "
+                f"then {stop['how']} at cycle {stop['seen']}, phy_tx_lane_en low from cycle {fall}")
+
+
+class FramingFault:
+    """The next data flit of end b gets a reserved descriptor bit in slot 4,
+    CRC and parity made good, so that end a takes its link down on a
+    receive framing error straight from ACTIVE."""
+
+    def __init__(self, env):
+        self.checker = env.checkers["b"]
+        self.fault = descriptor_fault(FAULT_SLOT, FAULT_BITS)
+        self.armed = False
+        self.record = None
+        env.plans["b"].alter = self._alter
+        env.directions["b"].tap.listeners.append(self._heard)
+
+    def arm(self):
+        self.armed = True
+        self.record = None
+
+    def _alter(self, header):
+        if self.armed and header >> 31:
+            self.armed = False
+            return self.fault
+        return None
+
+    # The expected beat of the faulty flit ends before the bad descriptor
+    def _heard(self, record):
+        if record.error != self.fault or self.record is not None:
+            return
+        self.record = record
+        number, beat = self.checker.expected_beats[-1]
+        self.checker.expected_beats[-1] = (number, ExpectedBeat(
+            (1 << PACKET_SLOTS) - 1, 1, beat.classes & 3, beat.slots[:PACKET_SLOTS], beat.credits))
+
+
+async def returning_lanes_off(env, old, limit=DROP_LIMIT):
+    start = env.cycle
+    while int(env.ends["a"].sig["phy_tx_lane_en"].value) != lane_mask(old):
+        if env.cycle - start > limit:
+            raise Watchdog(f"end a: phy_tx_lane_en {int(env.ends['a'].sig['phy_tx_lane_en'].value):#x} "
+                           f"{limit} cycles after the drop, x{old} kept")
+        await env.cycles(10)
+
+
+async def drop_widening(env, runs, way, number, old, new, fault=None):
+    """One widening of end a from old to new, dropped while its returning
+    lanes train. End b never aligns them, because their lanes are held
+    down at its PHY, so no grant comes."""
+    a = env.ends["a"]
+    tap = env.directions["a"].tap
+    await env.clear_interrupts()
+    if way == "timeout":
+        await a.write("TRAIN_TIMEOUT", FAIL_TIMEOUT + number)
+    feeder = Feeder(env)
+    since = env.cycle
+    runs.label = f"{way} round {number}"
+    downs = await a.read("LINK_DOWNS")
+    await env.set_ctrl("a", width=new)
+    while runs.last[old] is None:
+        if env.cycle - since > START_LIMIT:
+            raise Watchdog(f"{runs.label}: no training word on lane {old} within {START_LIMIT} cycles")
+        await env.cycles(1)
+    trained = env.cycle
+    detail = ""
+
+    if way == "retrain":
+        await env.cycles(env.rng.randrange(DROP_DELAY))
+        requester = "ab"[number % 2]
+        await env.ends[requester].write("CMD", CMD_RETRAIN_REQ)
+        await env.set_ctrl("a", width=old)
+        detail = f"RETRAIN_REQ at end {requester}"
+    elif way in ("linkdown", "framing"):
+        # Releases finish before the link-down, so the credit ledger stays
+        # exact. SW_WIDTH goes back first, so that the training after the
+        # link-down has no place for the returning lanes.
+        await feeder.stop()
+        await env.drain()
+        await env.cycles(env.rng.randrange(DROP_DELAY))
+        await env.set_ctrl("a", width=old)
+        status = await env.status("a")
+        if not status["busy"] or any(runs.last[lane] is None for lane in runs.lanes):
+            env.errors.append(f"{runs.label}: widening not in progress before the link-down, {status}, lanes "
+                              f"training {[lane for lane in runs.lanes if runs.last[lane]]}")
+        if way == "linkdown":
+            env.directions["b"].quiet_delay = LOCK_HOLD
+            await env.ends["b"].write("CTRL", 0)
+            await env.ends["b"].write("CTRL", env.ctrl["b"])
+            detail = "LINK_EN pulse of end b with end a's PHY keeping lock"
+        elif way == "framing":
+            fault.arm()
+            env.offer("b", 2, length=PACKET_SLOTS)
+            detail = "descriptor fault in a data flit of end b"
+    start = env.cycle
+    while not runs.drop_after(since):
+        if env.cycle - start > DROP_LIMIT:
+            raise Watchdog(f"{runs.label}: no {way} drop at end a within {DROP_LIMIT} cycles")
+        await env.cycles(10)
+    if way == "timeout":
+        await env.set_ctrl("a", width=old)
+    drop = runs.drop_after(since)
+
+    await returning_lanes_off(env, old)
+    if way != "timeout":
+        await env.wait_states((STATE_ACTIVE,), limit=RELINK_LIMIT)
+    env.directions["b"].quiet_delay = 0
+    if way in ("retrain", "timeout"):
+        await feeder.stop()
+    await env.cycles(200)
+
+    status = await env.interrupts("a")
+    trainings = [(run["cycle"], run["live"]) for run in tap.trainings if run["cycle"] >= since]
+    rise = await a.read("LINK_DOWNS") - downs
+    stops = [stop for stop in runs.stops if stop["label"] == runs.label]
+    falls = sorted({runs.fall_after(stop["lane"], stop["cycle"]) or 0 for stop in stops})
+    env.dut._log.info("%s: returning lanes training from cycle %d, %s, irq of end a at cycle %d, INT_STATUS "
+                      "%#06x, link-downs %d, trainings of end a (cycle, LIVE) %s, stops at words %s, lanes "
+                      "disabled from cycles %s", runs.label, trained,
+                      detail or f"TRAIN_TIMEOUT {FAIL_TIMEOUT + number}", drop, status, rise, trainings,
+                      sorted({stop["wcount"] % SEQUENCE_WORDS for stop in stops}), falls)
+    expected = DROP_EVENTS[way]
+    if way == "framing":
+        expected |= INT_RX_FRAMING
+        if fault.record is None:
+            env.errors.append(f"{runs.label}: the faulty flit of end b was never sent")
+    if status & expected != expected:
+        env.errors.append(f"{runs.label}: INT_STATUS of end a {status:#06x}, bit {expected:#06x} expected")
+    missing = [lane for lane in runs.lanes if not any(stop["lane"] == lane for stop in stops)]
+    if missing:
+        env.errors.append(f"{runs.label}: no stop of training seen on lanes {missing}")
+    return drop
+
+
+@cocotb.test(timeout_time=200000, timeout_unit="us")
+async def widening_dropped(dut):
+    """A widening of end a dropped while its returning lanes train, by a
+    retrain, a link-down or a grant timeout (JJ_DROP retrain, linkdown,
+    framing or timeout), over JJ_ROUNDS rounds at spread drop times.
+
+    End b's PHY never locks the returning lanes, so b never grants. The
+    retrain comes from RETRAIN_REQ at a or b in turn, the link-down from a
+    LINK_EN pulse of b while a's PHY keeps lock, so that a meets b's
+    training words with LIVE = 0, or from a receive framing error in a
+    flit of b, and the timeout from a short TRAIN_TIMEOUT. Every returning
+    lane must stop its training words at a word with RESEED = 1, whether
+    phy_tx_lane_en falls or other words follow, and start them at a
+    sequence boundary (section 5.5). A final widening without the hold
+    must stop them the same way at the switch flit. Every
+    packet must arrive once and in order, except those that the link-down
+    may lose, and the counters must match the channel outside the
+    link-down.
+    """
+    way = option("JJ_DROP", "retrain")
+    rounds = option("JJ_ROUNDS", 8)
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    old, new = env.lanes // 2, env.lanes
+
+    # The monitor starts after the cycle loop, so its samples carry the
+    # cycle numbers of the channel
+    await power_link_up(env, width=old)
+    runs = TrainingRuns(env, range(old, new))
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", TRAIN_LIMIT)
+        if way == "linkdown":
+            await env.ends[name].write("CRC_THRESHOLD", 0)
+
+    # irq of end a marks the cycle of the drop event alone
+    await env.ends["a"].write("INT_ENABLE", DROP_EVENTS[way])
+    for lane in runs.lanes:
+        env.directions["a"].hold_lane(lane)
+    fault = FramingFault(env) if way == "framing" else None
+
+    drops = []
+    for number in range(rounds):
+        drops.append(await drop_widening(env, runs, way, number, old, new, fault))
+        env.check()
+
+    # Widening that completes, as a check of the monitor
+    for lane in runs.lanes:
+        env.directions["a"].hold_lane(lane, False)
+    await env.ends["a"].write("TRAIN_TIMEOUT", TRAIN_TIMEOUT_RESET)
+    runs.label = "completed widening"
+    await change(env, "a", new, limit=DROP_LIMIT)
+    switched = [stop for stop in runs.stops if stop["label"] == runs.label]
+    if len(switched) != len(runs.lanes) or any(runs.cut(stop) for stop in switched):
+        env.errors.append(f"completed widening: training stops {[runs.describe(stop) for stop in switched]}, one "
+                          f"at a RESEED word on each of lanes {old} to {new - 1} expected")
+
+    await env.drain(limit=60000, quiet=4000)
+    await env.settle()
+    await env.wait_quiet()
+    if way in ("retrain", "timeout"):
+        await env.check_counters()
+    dropped = {name: await read_dropped(env, name) for name in "ab"}
+    if way == "timeout" and any(dropped.values()):
+        env.errors.append(f"DROPPED {dropped} after abandoned widenings alone")
+    await env.check_credits_quiescent()
+    env.finish()
+
+    cut = [stop for stop in runs.stops if runs.cut(stop)]
+    positions = sorted({stop["wcount"] % SEQUENCE_WORDS for stop in runs.stops if stop["label"] != runs.label})
+    dut._log.info("%d stops of training on lanes %d to %d, %d inside a sequence, words of the last training "
+                  "word %s, drops at cycles %s, DROPPED %s", len(runs.stops), old, new - 1, len(cut), positions,
+                  drops, dropped)
+    for stop in cut[:16]:
+        dut._log.info("cut: %s", runs.describe(stop))
+    assert not runs.errors, "training words of returning lanes out of order:\n" + "\n".join(runs.errors[:10])
+    problems = [runs.describe(stop) for stop in cut[:16]]
+    if len(cut) > 16:
+        problems.append(f"{len(cut) - 16} more stops inside a sequence")
+    assert not problems, "training of returning lanes stopped inside a sequence:\n" + "\n".join(problems)

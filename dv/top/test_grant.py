@@ -26,3 +26,22 @@ def test_stale_grant_new_request(lanes, change):
 @pytest.mark.parametrize("lanes", [16, 8])
 def test_grant_in_flight_retrain(lanes):
     run("grant_in_flight_retrain", lanes)
+
+
+class TrainingCut(Exception):
+    """The run ended on its check of the training stops alone."""
+
+
+# A widening dropped while its returning lanes train, at end a's transmit
+# port. Only the failure of the stop check is expected, and any other
+# failure of the run is reported as such.
+@pytest.mark.xfail(strict=True, raises=TrainingCut,
+                   reason="known issue Dropped widening: returning lanes stop inside a training sequence")
+@pytest.mark.parametrize("drop", ["retrain", "linkdown", "framing", "timeout"])
+def test_widening_dropped(drop):
+    try:
+        run("widening_dropped", 16, JJ_DROP=drop)
+    except link_build.SimulationFailed as failure:
+        if "training of returning lanes stopped" in failure.log.read_text(errors="replace"):
+            raise TrainingCut(str(failure)) from failure
+        raise
