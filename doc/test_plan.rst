@@ -369,6 +369,19 @@ grant_in_flight_retrain    With CRC_THRESHOLD 1 at end b, one flit of end a fail
                            on b's wire and whether end a switched before its retrain
                            are logged, and at least two orderings at end b must be
                            reached. At LANES 16 and 8.
+widening_dropped           A widening of end a from x8 to x16, with the returning lanes  Written
+                           held down at end b's PHY so that no grant comes, is dropped
+                           while they train, in 8 rounds at spread times: by
+                           RETRAIN_REQ at end a or end b, by a link-down on a LINK_EN
+                           pulse of end b with a's PHY keeping lock (far LIVE = 0), by
+                           a link-down on a receive framing error, and by WIDTH_FAIL
+                           at a short TRAIN_TIMEOUT. At a's PHY transmit port every
+                           run of training words on lanes 8 to 15 must start at a
+                           WCOUNT multiple of 8 and end at its RESEED word, then a
+                           completed widening checks the same at the switch flit.
+                           Delivery, credits, and for the retrain and the timeout
+                           exact counters. An expected failure (README, Dropped
+                           widening)
 health_min_wake_retrain    HEALTH_TIMEOUT at the smallest value that the register        Written
                            description allows (1 while it gives no range) at both ends,
                            then the wake_far_retrain round with the responder asleep
