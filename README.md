@@ -121,7 +121,7 @@ The items below are open in this version. Each has its reason.
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, in which the far end cannot align, lowers TRAIN_TIMEOUT to 8,192, because end a trains on until its own training timeout. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Unit port budgets | The unit runs of `make synth` and `make pnr` give inputs and outputs a delay of 30% of the period, so each side of a unit boundary may use 70% of it, and a path from a flop of one unit to a flop of another may take 140% of the period across the two runs. No run times the assembled block with wires, and `make synth` times it from register to register without wires. Timed with 50% on each side (`make synth SYNTH_BUILD=4-64-4 PORT_BUDGET=0.50 SYNTH_RETIME=1`), 12 of the 18 units at 4-64-4 miss setup at SS: every path from an input to an output of 11 units (worst -575.6 ps in the reorder buffer, from `store.wr_seq` to `stream.valid`), and paths from an input to a flop in five units (worst -190.4 ps in the RX checker). No path from a flop to an output misses. The split of the layout runs is unchanged, because a path through a unit from input to output needs a budget taken from the whole-block timing, which has not been made (Juja-DLL Synthesis and Timing, section 3.1, and Juja-DLL Design Review, row Z8). |
 | APB clock limit | After an APB reset, the crossing can start a new transfer once it sees the core ready and the acknowledge low, and by reading this needs an `apb_clk` period above about 1.5 core periods (about 2.8 ns), or the new transfer could complete on the acknowledge of the abandoned one. The specification states no limit on `apb_clk`, and `apb_reset_in_write` runs at periods of 3 to 11 ns only. |
-| Dropped widening | When a widening is dropped by a link-down, a retrain or a grant timeout, its returning lanes are disabled at once, inside a training sequence. No flit is affected, but section 5.5 of the Juja-DLL Interface Specification stops training words only at a sequence boundary. Found by reading, with no test. |
+| Dropped widening | When a widening is dropped by a link-down, a retrain or a grant timeout, its returning lanes are disabled at once, inside a training sequence. No flit is affected, but section 5.5 of the Juja-DLL Interface Specification stops training words only at a sequence boundary. `test_widening_dropped` shows it at the transmit port for a retrain requested at either end, a link-down on far LIVE = 0 words or on a receive framing error, and a grant timeout, where the last training word of a returning lane is word 0 to 6 of its sequence in 31 of 32 drops, and it is an expected failure. |
 | CONTROL repeats | A drop in the cycle of an IDLE_ACK take lets one more IDLE_ACK out, as for any request handed to the stamp just before a drop. The IDLE_REQ and WIDTH_REQ repeats come one cycle earlier at RETRY_TIMEOUT 0 than at 1, where the register table says that 0 acts as 1. Both found by reading, with no test. Sections 7.5 and 9.1 of the Juja-DLL Interface Specification end the IDLE_ACK repeats in different words (the requester's lanes going quiet, the responder's own lanes going to sleep), and `test_idle_ack_headers` checks the first. |
 | Link model | The CREDIT rotation check of the link model accepts 16 consecutive headers without a class's CREDIT, one more than section 4.4 of the Juja-DLL Interface Specification allows. The CREDIT grant monitor bounds the grants by 1,020 credits rather than by CREDIT_ADV, so it is weaker in a test that lowers CREDIT_ADV. After a far LIVE = 0 training the variant `timeout` of `test_far_down_wait` now ends on end a's own training timeout, so only the variant `reset` checks that a takes its link down on the far LIVE = 0 words. |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
