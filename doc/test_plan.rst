@@ -369,6 +369,22 @@ grant_in_flight_retrain    With CRC_THRESHOLD 1 at end b, one flit of end a fail
                            on b's wire and whether end a switched before its retrain
                            are logged, and at least two orderings at end b must be
                            reached. At LANES 16 and 8.
+retrain_far_widen          End b widens from half or a quarter of LANES to the full      Written
+                           width under traffic both ways, and a retrain starts 0 to 24
+                           cycles after the enable of its returning lanes, its first
+                           WIDTH_REQ, end a's grant or its countdown 31 on the wire:
+                           RETRAIN_REQ at either end, or lane 0 or the last active lane
+                           lost towards either end. The trainings start before the
+                           WIDTH_REQ, before the grant, before countdown 31, in the
+                           countdown and after the switch flit. Each case needs one
+                           training per direction with LIVE = 1, each with at least 64
+                           whole sequences sent with ALIGNED = 1 after the far ALIGNED
+                           word on lane 0 reached the end, one retrain and no link-down
+                           at each end, both ends ACTIVE with both widths at full
+                           width, one switch flit, exact counters and delivery. A
+                           switch flit that passes while lane 0 towards end a is down
+                           may leave RX_SWITCH of end a at its old value, because no
+                           flit is framed then. At LANES 16 and 8.
 health_min_wake_retrain    HEALTH_TIMEOUT at the smallest value that the register        Written
                            description allows (1 while it gives no range) at both ends,
                            then the wake_far_retrain round with the responder asleep

@@ -1,5 +1,5 @@
 # ============================================================================
-# grant_tests.py : Width grants that arrive stale or meet a retrain
+# grant_tests.py : Stale width grants, and retrains that meet a width change
 # ============================================================================
 
 import os
@@ -8,9 +8,9 @@ import cocotb
 
 from countdown_retrain_tests import presented_header
 from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE, WORD_MASK
-from jj_link_model import decode_msg
+from jj_link_model import COUNTDOWN_START, decode_msg
 from link_env import INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, STATE_NAMES, Watchdog
-from link_power import INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv, power_link_up
+from link_power import CMD_RETRAIN_REQ, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv, power_link_up
 from width_tests import change
 
 # Register values written by these tests
@@ -572,3 +572,340 @@ async def grant_in_flight_retrain(dut):
         except AssertionError as failure:
             failures.append(f"end of the sweep: {failure}")
     assert not failures, "\n".join(failures) + "\nOrderings:\n" + "\n".join(reached)
+
+
+# ============================================================================
+# Retrain while the far end widens
+# ============================================================================
+
+# Points of the sweep, as cycles after an event of the widening on the wire.
+# A lost lane takes every other point, because its retrain waits for the
+# lane to realign whatever the phase.
+TRIGGERS = ("a_request", "b_request", "a_lane", "b_lane")
+SWEEP_POINTS = (("enable", 0), ("enable", 8), ("request", 0), ("request", 24), ("grant", 0), ("grant", 24),
+                ("countdown", 0), ("countdown", 24))
+LANE_DOWN_CYCLES = 300
+TRAINING_SEQUENCES = 64
+FIRE_LIMIT = 4000
+PHASES = ("before the WIDTH_REQ", "between the WIDTH_REQ and the grant", "after the grant, before countdown 31",
+          "in the countdown", "after the switch flit")
+
+
+class WidenCase:
+    def __init__(self, trigger, event, offset, narrow, lane_zero):
+        self.trigger = trigger
+        self.event = event
+        self.offset = offset
+        self.narrow = narrow
+        self.lane_zero = lane_zero
+        self.lane = None
+        self.rx_switch = None
+        self.errors = []
+        self.story = {}
+
+    @property
+    def label(self):
+        return f"{self.trigger} {self.offset} cycles after the {self.event}, end b x{self.narrow} to full width"
+
+    def summary(self):
+        story = self.story
+        return (f"{self.label}: training from {story.get('phase', 'unknown')}, returning lanes training "
+                f"{story.get('lead')} cycles before lane 0 of end b, end b {story.get('outcome', 'unknown')}")
+
+
+def widen_cases(lanes, only_trigger=None):
+    """Each trigger at its points, from narrow widths of half and a quarter
+    of LANES in turn, and a lost lane 0 and last active lane in turn."""
+    narrow = (lanes // 2, max(2, lanes // 4))
+    cases = []
+    for trigger in TRIGGERS:
+        if only_trigger and trigger != only_trigger:
+            continue
+        points = SWEEP_POINTS if trigger.endswith("request") else SWEEP_POINTS[::2]
+        for index, (event, offset) in enumerate(points):
+            cases.append(WidenCase(trigger, event, offset, narrow[len(cases) % 2], index % 2 == 1))
+    return cases
+
+
+class WidenSweep:
+    def __init__(self, env):
+        self.env = env
+        self.wire = Wire(env)
+        self.log = env.dut._log
+        self.marks = {}
+        self.watching = False
+        env.directions["b"].watchers.append(self._enables)
+        self.wire.listeners.append(self._messages)
+
+    # Marks of the widening of end b, by wire cycle
+
+    def _enables(self, cycle, words, lane_en):
+        case = self.marks.get("case")
+        if self.watching and self.marks["enable"] is None and lane_en >> case.narrow:
+            self.marks["enable"] = cycle
+
+    def _messages(self, name, record, kind, fields):
+        marks = self.marks
+        if not self.watching or not record.sealed:
+            return
+        if name == "b" and kind == "WIDTH_REQ" and marks["request"] is None:
+            marks["request"] = record.last_cycle
+        elif name == "a" and kind == "WIDTH_GRANT" and marks["request"] is not None and marks["grant"] is None:
+            marks["grant"] = record.last_cycle
+        elif name == "b" and kind == "WIDTH_SWITCH" and fields["arg"] == COUNTDOWN_START \
+                and marks["countdown"] is None:
+            marks["countdown"] = record.first_cycle
+
+    async def fire(self, case):
+        """The retrain trigger, case.offset cycles after the case's event on the wire."""
+        env, marks = self.env, self.marks
+        start = env.cycle
+        while marks[case.event] is None or env.cycle < marks[case.event] + case.offset:
+            if env.cycle - start > FIRE_LIMIT:
+                case.errors.append(f"no {case.event} of the widening within {FIRE_LIMIT} cycles, marks {marks}")
+                return
+            await env.cycles(1)
+        marks["fired"] = env.cycle
+        if case.trigger in ("a_request", "b_request"):
+            await env.ends[case.trigger[0]].write("CMD", CMD_RETRAIN_REQ)
+        else:
+            # Lane 0 or the last active lane of the direction towards the retraining end
+            sender = env.far(case.trigger[0])
+            case.lane = 0 if case.lane_zero else env.widths[sender].width - 1
+            env.directions[sender].lane_down(case.lane, LANE_DOWN_CYCLES)
+        self.log.info("cycle %d: %s fired, lane %s, widening marks %s", marks["fired"], case.trigger, case.lane,
+                      {key: value for key, value in marks.items() if key != "case"})
+
+    async def run(self, case):
+        env = self.env
+        full = env.lanes
+        if env.widths["b"].width != case.narrow:
+            await change(env, "b", case.narrow)
+        await env.wait_quiet()
+        await env.clear_counters()
+        await env.clear_interrupts()
+        base = {name: await env.ends[name].counters() for name in "ab"}
+        case.rx_switch = ((await env.ends["a"].read("SWITCH_SEQ")) >> 16) & 0x3FF
+        flits_at = {name: env.directions[name].tap.count for name in "ab"}
+        since = env.cycle
+        self.marks = {"case": case, "enable": None, "request": None, "grant": None, "countdown": None,
+                      "fired": None}
+        self.watching = True
+        feeder = Feeder(env)
+        trigger = cocotb.start_soon(self.fire(case))
+        await env.set_ctrl("b", width=full)
+        try:
+            try:
+                while not trigger.done():
+                    env.check()
+                    await env.cycles(5)
+                if case.errors:
+                    return
+                await wait_trainings(env, self.wire, since)
+                await env.wait_width("b", full, limit=8000)
+            finally:
+                await feeder.stop()
+                trigger.cancel()
+            await env.drain(limit=60000, quiet=4000)
+            await env.settle()
+            await env.wait_quiet()
+        except AssertionError as failure:
+            case.errors.append(str(failure))
+        finally:
+            self.watching = False
+        self.tell(case, since)
+        if not case.errors:
+            await self.check(case, base, since, flits_at)
+
+    def tell(self, case, since):
+        """Phase of the widening in which the first training word went on
+        the wire, and what became of the change."""
+        env, marks, story = self.env, self.marks, case.story
+        runs = {name: self.wire.trainings(name, since) for name in "ab"}
+        starts = [run[0]["cycle"] for run in runs.values() if run]
+        first = min(starts) if starts else None
+        grant_arrival = marks["grant"] + env.delay if marks["grant"] is not None else None
+        switches = [entry for entry in env.directions["b"].tap.switches if entry["cycle"] >= since]
+        bounds = (marks["request"], grant_arrival, marks["countdown"], switches[0]["cycle"] if switches else None)
+        if first is not None:
+            phase = next((index for index, bound in enumerate(bounds) if bound is None or first < bound), 4)
+            story["phase"] = PHASES[phase]
+        if marks["enable"] is not None and runs["b"]:
+            story["lead"] = runs["b"][0]["cycle"] - marks["enable"]
+        b_training = runs["b"][0]["cycle"] if runs["b"] else None
+        if switches and b_training is not None and switches[0]["cycle"] < b_training:
+            story["outcome"] = "switched before its training"
+        elif switches:
+            story["outcome"] = "abandoned the change and made it after the retrain"
+        else:
+            story["outcome"] = "did not switch"
+        story["marks"] = {key: value for key, value in marks.items() if key != "case"}
+        story["trainings"] = {name: [(run["cycle"], run["end"], run["live"], run["aligned_at"]) for run in direction]
+                              for name, direction in runs.items()}
+        story["switches"] = [(entry["index"], entry["width"], entry["cycle"]) for entry in switches]
+
+    def counted(self, name, run, since):
+        """Whole sequences of a training run sent with ALIGNED = 1 from the
+        arrival of the far end's first ALIGNED word on lane 0 on."""
+        env = self.env
+        far = env.far(name)
+        marks = [other["aligned_at"] for other in self.wire.trainings(far, since)
+                 if other["cycle"] <= run["end"] and other["aligned_at"] is not None]
+        if run["aligned_at"] is None or not marks:
+            return 0, None
+        start = max(run["aligned_at"], marks[-1] + env.directions[far].delay)
+        return len([sequence for sequence in run["sequences"]
+                    if sequence["aligned"] and sequence["cycle"] >= start]), start
+
+    async def check(self, case, base, since, flits_at):
+        env = self.env
+        errors = case.errors
+        full = env.lanes
+
+        # One training per direction, with LIVE = 1 and 64 sequences counted
+        # only after the far mark on lane 0
+        for name in "ab":
+            far = env.far(name)
+            runs = self.wire.trainings(name, since)
+            if len(runs) != 1 or not all(run["live"] for run in runs):
+                errors.append(f"{name}->{far}: training runs {case.story['trainings'][name]}, one with LIVE = 1 "
+                              f"expected")
+            for run in runs:
+                count, start = self.counted(name, run, since)
+                self.log.info("%s->%s training from cycle %d to %s: %d whole sequences, %d after the far mark "
+                              "reached end %s at %s", name, far, run["cycle"], run["end"], len(run["sequences"]),
+                              count, name, start)
+                if count < TRAINING_SEQUENCES:
+                    errors.append(f"{name}->{far}: training from cycle {run['cycle']} to {run['end']} sent {count} "
+                                  f"whole sequences with ALIGNED = 1 after the far ALIGNED mark on lane 0 reached "
+                                  f"end {name} at {start}, {TRAINING_SEQUENCES} due")
+            counters = await env.ends[name].counters()
+            for counter, expected in (("RETRAINS", 1), ("LINK_DOWNS", 0)):
+                rise = counters[counter] - base[name][counter]
+                if rise != expected:
+                    errors.append(f"end {name}: {counter} rose by {rise}, {expected} expected")
+
+        # Both widths agreed at both ends, both ends ACTIVE
+        status = {name: await env.status(name) for name in "ab"}
+        for name in "ab":
+            if status[name]["state"] != STATE_ACTIVE:
+                errors.append(f"end {name}: {STATE_NAMES[status[name]['state']]} at the end of the case")
+            for field_name in ("tx_width", "rx_width"):
+                if status[name][field_name] != full:
+                    errors.append(f"end {name}: {field_name.upper()} x{status[name][field_name]}, x{full} expected")
+        if len(case.story["switches"]) != 1:
+            errors.append(f"switch flits of end b {case.story['switches']}, one expected")
+        if self.dark_switch(case):
+            await self.take_dark_switch(case)
+        try:
+            for name in "ab":
+                await env.check_width(name)
+            await self.check_counters(case, flits_at)
+            await env.check_interrupts(INT_LINK_UP | INT_WIDTH_CHANGE | INT_RETRAIN | INT_ERRORS)
+        except AssertionError as failure:
+            errors.append(str(failure))
+
+    @staticmethod
+    def dark_switch(case):
+        """Switch flit of end b on the wire while lane 0 towards end a was down."""
+        switches, fired = case.story["switches"], case.story["marks"]["fired"]
+        if case.trigger != "a_lane" or case.lane != 0 or not switches:
+            return False
+        return fired <= switches[0][2] < fired + LANE_DOWN_CYCLES
+
+    async def take_dark_switch(self, case):
+        """End a frames no flit while its lane 0 is not ready (section 5.4),
+        so it cannot count to a switch flit that passes then. RX_SWITCH may
+        then keep its old value, as after a missed countdown, or take the
+        first trusted flit after the switch flit."""
+        monitor = self.env.widths["b"]
+        received = ((await self.env.ends["a"].read("SWITCH_SEQ")) >> 16) & 0x3FF
+        self.log.info("switch flit of end b with lane 0 down at end a: RX_SWITCH %d, %d before the case, %s from "
+                      "the first trusted flit after the switch flit", received, case.rx_switch, monitor.rx_switch)
+        if received not in (case.rx_switch, monitor.rx_switch):
+            case.errors.append(f"end a: RX_SWITCH {received} after a switch flit that passed with lane 0 down, "
+                               f"{case.rx_switch} before the case or {monitor.rx_switch} expected")
+        monitor.rx_switch = received
+
+    async def check_counters(self, case, flits_at):
+        """Counters against the channel model. A lost lane drops the flits
+        that lost a word uncounted, and clean flits still in its deskew may
+        go with its alignment, so only first receptions are exact there."""
+        env = self.env
+        if case.trigger not in ("a_lane", "b_lane"):
+            await env.check_counters()
+            return
+        receiver = case.trigger[0]
+        sender = env.far(receiver)
+        rx = env.checkers[sender].rx
+        for record in env.directions[sender].tap.flits[flits_at[sender]:]:
+            if record.corrupted and not record.outcome.dropped:
+                rx.corrected -= record.outcome.corrected
+                rx.uncorrectable -= int(record.outcome.uncorrectable)
+                rx.crc_fail -= int(record.outcome.crc_fail)
+        counters = await env.ends[receiver].counters()
+        first = counters["FLITS_RX"] - counters["DUPLICATE"]
+        if first != rx.flits_rx - rx.duplicate:
+            env.errors.append(f"end {receiver}: FLITS_RX less DUPLICATE is {first}, channel model expects "
+                              f"{rx.flits_rx - rx.duplicate}")
+        await env.check_counters(skip={(receiver, "FLITS_RX"), (receiver, "DUPLICATE")})
+
+    async def recover(self):
+        self.watching = False
+        await self.env.recover()
+
+
+@cocotb.test(timeout_time=400000, timeout_unit="us")
+async def retrain_far_widen(dut):
+    """Retrain while end b widens and its returning lanes train.
+
+    End b widens from half or a quarter of LANES to the full width under
+    traffic both ways, and a retrain starts at a set number of cycles after
+    the enable of its returning lanes, its first WIDTH_REQ, end a's grant or
+    its countdown 31 on the wire: RETRAIN_REQ at end a or end b, or a lane lost inside the
+    active width towards end a or end b. Each case needs one training per
+    direction with LIVE = 1, each counting 64 whole sequences after the far
+    ALIGNED mark on lane 0 has reached it, one retrain and no link-down at
+    each end, both ends ACTIVE with both widths agreed at full width, one
+    switch flit, exact counters and every packet delivered once and in
+    order. JJ_CASES picks cases by number and JJ_TRIGGER one trigger.
+    """
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    await power_link_up(env)
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", TRAIN_LIMIT)
+    await env.clear_counters()
+    await env.clear_interrupts()
+    cases = widen_cases(env.lanes, os.environ.get("JJ_TRIGGER"))
+    text = os.environ.get("JJ_CASES")
+    if text:
+        cases = [case for number, case in enumerate(cases) if str(number) in text.split(",")]
+    sweep = WidenSweep(env)
+    failures, reached = [], []
+
+    for number, case in enumerate(cases):
+        dut._log.info("case %d at cycle %d: %s", number, env.cycle, case.label)
+        await sweep.run(case)
+        reached.append(f"case {number:2d} {case.summary()}")
+        dut._log.info("case %d: %s, story %s", number, case.summary(), case.story)
+        if case.errors:
+            detail = "\n    ".join(case.errors)
+            failures.append(f"case {number}, {case.label}, story {case.story}:\n    {detail}")
+            dut._log.error("case %d failed: %s", number, detail)
+            try:
+                await sweep.recover()
+            except AssertionError as again:
+                failures.append(f"no recovery after case {number}: {again}")
+                break
+
+    phases = {case.story.get("phase") for case in cases if case.story}
+    dut._log.info("phases reached:\n%s", "\n".join(reached))
+    if len(phases) < 3 and not text:
+        failures.append(f"the sweep started its trainings in fewer than three phases of the widening: {phases}")
+    if not failures:
+        try:
+            await env.check_credits_quiescent()
+            env.finish()
+        except AssertionError as failure:
+            failures.append(f"end of the sweep: {failure}")
+    assert not failures, "\n".join(failures) + "\nPhases:\n" + "\n".join(reached)

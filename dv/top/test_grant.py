@@ -1,5 +1,5 @@
 # ============================================================================
-# test_grant.py : Width grants that arrive stale or meet a retrain
+# test_grant.py : Stale width grants, and retrains that meet a width change
 # ============================================================================
 
 import pytest
@@ -26,3 +26,9 @@ def test_stale_grant_new_request(lanes, change):
 @pytest.mark.parametrize("lanes", [16, 8])
 def test_grant_in_flight_retrain(lanes):
     run("grant_in_flight_retrain", lanes)
+
+
+# A retrain from either end while end b's returning lanes train
+@pytest.mark.parametrize("lanes", [16, 8])
+def test_retrain_far_widen(lanes):
+    run("retrain_far_widen", lanes)
