@@ -1,5 +1,5 @@
 # ============================================================================
-# test_grant.py : Width grants that arrive stale or meet a retrain
+# test_grant.py : Stale width grants, and retrains that meet a width change
 # ============================================================================
 
 import pytest
@@ -45,3 +45,9 @@ def test_widening_dropped(drop):
         if "training of returning lanes stopped" in failure.log.read_text(errors="replace"):
             raise TrainingCut(str(failure)) from failure
         raise
+
+
+# A retrain from either end while end b's returning lanes train
+@pytest.mark.parametrize("lanes", [16, 8])
+def test_retrain_far_widen(lanes):
+    run("retrain_far_widen", lanes)
