@@ -900,7 +900,7 @@ Dropped     31    Line gone or no build, among them M36, M48 and M75, which come
 Total       175
 ==========  ====  ================================================================
 
-M176 sets peer_aligned at the start of a training, so the far ALIGNED mark counts as 1 until the first far word on lane 0. The power manager unit test ``far_mark_from_lane_zero`` rejects the far training words of a retrain on lane 0 for 80 sequences while lane 1 receives them and both lanes stay aligned, and expects the retrain to go on and to end no earlier than 64 sequences after the first far word on lane 0 with ALIGNED = 1. The mutant completes the retrain on lane 1 words alone.
+M176 sets peer_aligned at the start of a training, so the far ALIGNED mark counts as 1 until the first far word on lane 0. The power manager unit test ``far_mark_from_lane_zero`` rejects the far training words of a retrain on lane 0 for 80 sequences while lane 1 receives them and both lanes stay aligned, and expects the retrain to go on and to end no earlier than 64 sequences after the first far word on lane 0 with ALIGNED = 1. The mutant completes the retrain on lane 1 words alone. The two-end test ``test_retrain_far_widen`` also kills M176 at LANES 16 and 8, run against that test alone, where the retrains requested at end a from the far grant on send 33 to 63 whole sequences after the far mark where 64 are due. The row keeps the unit test.
 
 M157 makes quiet_retrain true in the whole of IDLE_ENTRY, so an own retrain before the closing flits stop trains at once and sends no RETRAIN. A miter of M157 with the power manager pair failed its induction within seconds, on a reachable own retrain in IDLE_ENTRY, so the fault is not equivalent. The power manager unit test ``retrain_before_closing_flits`` writes RETRAIN_REQ at the agreement and again after 10 closing flits, and expects RETRAIN stamped before the first training word, which fails on the mutant. M165 raises the lane FIFO depth to 7 at x16 and 4 at x8, and three tests of the flit builder unit test fail on it with ready high and no free entry left.
 

@@ -116,12 +116,13 @@ The items below are open in this version. Each has its reason.
 | Reorder skid depth | The release of flits held behind a filled hole at one flit per cycle (Juja-DLL Interface Specification, section 7.3) rests on the skid of four entries per reorder half never filling. That a conforming far end cannot fill it is argued from the retry rules (Juja-DLL Architecture, section 4) and not proved. A half with a full skid and an arrival to park is not read from its bank, so nothing is dropped and the release only slows. The link build binds `jj_reorder_link_chk` to the reorder buffer of both ends, and its assertion `skid_never_blocks` fails any two-end run in which that hold-off occurs. On commit 91adbeb it held in `test_hunt_apb_storm`, `test_hunt_reorder_release`, `test_hunt_rx_starve[16-256-4]`, `test_hunt_wrap_retry[16-256-4]` and `test_hunt_apb_storm_long[16]` at seeds 6 and 1, and the largest skid occupancy of a half, printed by the checker at the end of each run, was 2 of 4 in each of them. The other top-level tests have not been run with the check. The unit tests fill four holes of one half back to back during a release of DEPTH - 9 held flits and see at most three entries in use. |
 | First word after lane-up | In lane receive the lane gate opens a cycle after lane-up rises, so the first valid word after a rise is not taken into the alignment window. That word is marked dead, and the alignment search tests only a window of two live words. Before this version the window was tested twice at the rotation where the search had stopped, while it still held words from before the fall. A lane that had carried training words then aligned on its old delay, and their WCOUNT could set a wrong deskew reference and a skew fault on a lane within the 8-word range (Juja-DLL Design Review, row Y1). The unit test `return_with_stale_window` fails on the RTL without the change. The property of `dv/formal/undecided/lane_first_word.sby`, that every live word enters the window, fails by design and is not run. The case needs the search to stop at the lane's own rotation, about once in 128 returns of a lane that carried training words, so in the two-end link it can arise when lanes return from a lock loss during a training. No top-level test sets it up on purpose. At the PHY strobe of 15 cycles in 16 the deskew delays shrink in the slots without a word, so there the old RTL would most likely have shown a LANE_FAULT bit and a late alignment rather than a failed training, which was found by reading and not run. |
 | Mutant proofs and M66 | M18, M61, M105, M110, M111, M112, M129, M138, M146, M160 and M167 are proved equivalent to the clean RTL by SymbiYosys miters from reset (`scripts/mutants.py prove`), which `make mutants` re-runs, and no row is waived (Juja-DLL Test Plan, section 7). Until this version M18 and M61 were counted as the two waivers. M36, M48 and M75 had been dropped while their lines stood, and come back as M111, M110 and M112. Fourteen rows dropped as line gone, whose logic stands on another line, come back as M113 to M126, among them M14 and M96, whose lines the training control changed in this version. The fault of M36 came back as M111 and is proved equivalent at every output that the Juja-DLL Interface Specification, section 5.5, defines (`scripts/mutants.py prove M111`, LANES 4, 8 and 16), with the words of a lane compared only from its first RESEED word after an enable, before which the specification leaves its scrambler state undefined. M105 to M109 and M127 to M129 were drawn on the lines changed for design review rows V1 to V3, and M105 and M129, which keep the LIVE of the last training through a reset or DISABLED, survive every test, the unit test `far_tail_after_disable` included. Every path out of DISABLED passes through TRAIN with training high, which loads that flop before it is read, and the miter of the whole power manager proves both. The M110 proof covers the power manager and the message scheduler, and that no other block reads the request type is taken from the connections of `jj_dll`, not proved. M130 to M132 were drawn on the lines changed for design review row V4, and M133 to M135 bring back the faults of M99, M100 and M126, whose lines that change rewrote, and the power manager unit test kills all six. M102 to M104 were drawn on the lines of the idle and width controls changed for design review rows V5 to V7, and the power manager unit test kills all three. They fall on the clears of the want registers, and no row sits on the gates that withhold a dropped want or on the line that keeps an abandoned AUTO_WIDTH step as the target. M140 to M143 were drawn on the lines of the RX checker changed for design review rows W1 to W4, and the RX checker unit tests kill all four. None of them removes the fill term or the drop term alone, and the four edge tests of those rows fail on the RTL without the fix. M101 and M131 lost their lines to the training control changes of design review row X1 and come back as M144 and M145, and M146 to M151 were drawn on the other changed lines. The power manager unit test kills all of them except M146, which sets the flop that delays linked in reset and is proved equivalent by the miter of the power manager pair, because the state after any reset is DISABLED, where that flop is loaded with a low linked before it is read. M81, M85 and M93 lost their lines when the reorder buffer was split by half and come back as M152 to M154, which the RX checker unit tests kill, and M03, M62, M83 and M90 moved with their unchanged lines into the CRC slice and the reorder half and slice and are killed there again. M155 to M166 were drawn on the other lines changed since commit 7ff3b0e, in the power manager, width control, lane receive and alignment, span select, reorder buffer and slice, TX slot banks and the lane FIFO depth of the package. Nine were killed by the tests of their rows on the first run and M157 and M165 on a second run with new tests, and M160 survives them and is proved equivalent (section 4, Former survivors). The changed lines of the FEC decoder and the CRC pipe hold no operator of the draw, and the one such line of the CRC slice already carries M03. M136 to M138 sit on the bank address lines of the retry controller changed in this version, and M137 and M138 were written by hand, because the draw takes one row per line and finds no operator on the bank_addr line. The retry controller unit test kills M136 and M137. M138 is proved equivalent, with the task on the RAM wrapper run at WIDTH 8 rather than the 1,920 bits of a bank, whose data bits are taken to be alike from the code. Each proof compares the outputs and registers that `scripts/mutants.py` reads from the elaborated design of its task. The few that a miter compares under a condition of its own are listed by hand in its `UNPAIRED` parameter, and a name there that matches nothing fails the proof. M66 is killed only by the reorder buffer test at its own ports, because the RX checker drops every copy of a flit that it has already forwarded (read from its code, not proved). |
-| Former survivors | M160 keeps `live_older` of lane receive through reset, and M167 sets fresh_pending of the width control in reset. Both survive every test and are proved equivalent from reset (`scripts/mutants.py prove M160 M167`). The M160 miter takes the registers of lane receive that have no reset, and the descramblers, equal in both copies after the reset cycle. M167 changes the transmit width only in DISABLED before the first training, with every transmit lane disabled, and that lane transmit is the only reader of that width is taken from the connections of `jj_dll`, not proved. M176 sets peer_aligned of the training control at the start of a training, and survived the power manager unit test in the CI run of commit cec24a3. The new unit test `far_mark_from_lane_zero` kills it, with the far training words of a retrain rejected on lane 0 while lane 1 receives them. M176 has no top-level test, and a retrain during a far widening, whose returning lanes carry training words before lane 0 does, was reasoned about and not tested (Juja-DLL Test Plan, section 7.3). |
+| Former survivors | M160 keeps `live_older` of lane receive through reset, and M167 sets fresh_pending of the width control in reset. Both survive every test and are proved equivalent from reset (`scripts/mutants.py prove M160 M167`). The M160 miter takes the registers of lane receive that have no reset, and the descramblers, equal in both copies after the reset cycle. M167 changes the transmit width only in DISABLED before the first training, with every transmit lane disabled, and that lane transmit is the only reader of that width is taken from the connections of `jj_dll`, not proved. M176 sets peer_aligned of the training control at the start of a training, and survived the power manager unit test in the CI run of commit cec24a3. The new unit test `far_mark_from_lane_zero` kills it, with the far training words of a retrain rejected on lane 0 while lane 1 receives them. The top-level test `test_retrain_far_widen`, a sweep of retrains at either end and of lost lanes while the far end widens, passes at LANES 16 and 8 and also kills M176 at both builds on its count of whole sequences after the far ALIGNED mark (48 to 57 of 64 at LANES 16), in runs of that row against that test alone with the mutant runner of `scripts/mutants.py`. The table's row keeps the unit test, and the kill rests on a retrain requested by the near end from the far grant on, because before the grant the count falls short by one sequence at most (Juja-DLL Test Plan, section 7.3). |
 | Training lengths | WAKE counts a fixed 8 whole sequences and TRAIN and RETRAIN count 64, with no register field, and every training counts only while the far ALIGNED mark on lane 0 is 1, starting again when it falls. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. A receive lane lost after the far end has completed costs one more retrain, which the fall of the far mark starts at once (Juja-DLL Interface Specification, sections 5.5 and 10.1). The wire checks of `retrain_reaches_entry`, `training_sequences` and the wake tests count every training from the arrival of the far mark to within one sequence, because the ports do not show when the mark has crossed lane receive. Before the far end's first flit any far training word on lane 0 with ALIGNED = 0 after one with ALIGNED = 1 starts a retrain, and no legal case of such a word other than a lost far alignment is known. |
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, in which the far end cannot align, lowers TRAIN_TIMEOUT to 8,192, because end a trains on until its own training timeout. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Unit port budgets | The unit runs of `make synth` and `make pnr` give inputs and outputs a delay of 30% of the period, so each side of a unit boundary may use 70% of it, and a path from a flop of one unit to a flop of another may take 140% of the period across the two runs. No run times the assembled block with wires, and `make synth` times it from register to register without wires. Timed with 50% on each side (`make synth SYNTH_BUILD=4-64-4 PORT_BUDGET=0.50 SYNTH_RETIME=1`), 12 of the 18 units at 4-64-4 miss setup at SS: every path from an input to an output of 11 units (worst -575.6 ps in the reorder buffer, from `store.wr_seq` to `stream.valid`), and paths from an input to a flop in five units (worst -190.4 ps in the RX checker). No path from a flop to an output misses. The split of the layout runs is unchanged, because a path through a unit from input to output needs a budget taken from the whole-block timing, which has not been made (Juja-DLL Synthesis and Timing, section 3.1, and Juja-DLL Design Review, row Z8). |
 | APB clock limit | After an APB reset, the crossing can start a new transfer once it sees the core ready and the acknowledge low, and by reading this needs an `apb_clk` period above about 1.5 core periods (about 2.8 ns), or the new transfer could complete on the acknowledge of the abandoned one. The specification states no limit on `apb_clk`, and `apb_reset_in_write` runs at periods of 3 to 11 ns only. |
 | Dropped widening | When a widening is dropped by a link-down, a retrain or a grant timeout, its returning lanes are disabled at once, inside a training sequence. No flit is affected, but section 5.5 of the Juja-DLL Interface Specification stops training words only at a sequence boundary. `test_widening_dropped` shows it at the transmit port for a retrain requested at either end, a link-down on far LIVE = 0 words or on a receive framing error, and a grant timeout, where the last training word of a returning lane is word 0 to 6 of its sequence in 31 of 32 drops, and it is an expected failure. |
+| Switch flit unframed | When lane 0 towards an end is down while the far switch flit of a widening passes, that end frames no flit then (Juja-DLL Interface Specification, section 5.4), so it cannot count to the switch flit, and its RX_SWITCH keeps the old value, while section 8.4 records the SEQ of the first trusted flit after the switch flit. The specification does not say which holds when no flit is framed. `test_retrain_far_widen` accepts either value in this case alone and logs which it saw, and the RTL kept the old value each time (for example 171 where the channel model gave 211 at LANES 8). |
 | CONTROL repeats | A drop in the cycle of an IDLE_ACK take lets one more IDLE_ACK out, as for any request handed to the stamp just before a drop, found by reading with no test. An unanswered IDLE_REQ or WIDTH_REQ is repeated RETRY_TIMEOUT + 5 cycles after the previous one on the wire, usually, where section 7.5 of the Juja-DLL Interface Specification repeats it RETRY_TIMEOUT cycles after each stamp. The two-end test `test_control_repeat_spacing` at 16-256-4 measured this at RETRY_TIMEOUT 0, 1, 2 and 4, with the same spacing at 0 as at 1, as the register table requires (6 cycles usually, means 6.04 and 6.00 for IDLE_REQ), and one cycle more for each further count. It checks 0 against 1 and that slope, and not the offset of 5 cycles, which the specification does not state and which has not been traced to the RTL. Reading had suggested that a repeat comes one cycle earlier at 0 than at 1, which the test does not show at the wire. Only a narrowing WIDTH_REQ was measured. Sections 7.5 and 9.1 of the Juja-DLL Interface Specification end the IDLE_ACK repeats in different words (the requester's lanes going quiet, the responder's own lanes going to sleep), and `test_idle_ack_headers` checks the first. |
 | Link model | The CREDIT rotation check of the link model accepts 16 consecutive headers without a class's CREDIT, one more than section 4.4 of the Juja-DLL Interface Specification allows. The CREDIT grant monitor bounds the grants by 1,020 credits rather than by CREDIT_ADV, so it is weaker in a test that lowers CREDIT_ADV. After a far LIVE = 0 training the variant `timeout` of `test_far_down_wait` now ends on end a's own training timeout, so only the variant `reset` checks that a takes its link down on the far LIVE = 0 words. |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
