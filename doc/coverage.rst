@@ -127,34 +127,34 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` on a clean clone of commit f7f6ec3, whose RTL is that of this version, from the runs of ``make test`` with ``JJ_COVERAGE=1`` (240 coverage files), and hold no run of ``make long``. The tables of this section and of sections 4 and 5 are those that ``scripts/coverage.py`` wrote for that run.
+The figures below were measured by ``make coverage COVERAGE_RUNS=test`` on commit ce525ee, whose RTL is that of this version, from the runs of ``JJ_COVERAGE=1 make test JOBS=3`` in a build folder of its own (283 coverage files, 295 tests passed and the 4 expected failures of ``test_widening_dropped``). The tables of this section and of sections 4 and 5 are those that ``scripts/coverage.py`` wrote for that run.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
 ======================  ============  ======  ============  ========
 TX slot packer          206 of 206    100.0   80 of 80      100.0
 Credit manager          72 of 72      100.0   8 of 8        100.0
-Flit builder            34 of 34      100.0   16 of 16      100.0
+Flit builder            37 of 37      100.0   20 of 20      100.0
 Message scheduler       74 of 74      100.0   22 of 22      100.0
 Replay and retry        34 of 34      100.0   36 of 36      100.0
-Lane transmit           61 of 61      100.0   44 of 44      100.0
-Lane receive            110 of 110    100.0   84 of 86      97.7
-FEC decoder             30 of 30      100.0   16 of 16      100.0
-RX checker              68 of 68      100.0   41 of 42      97.6
-Reorder buffer          162 of 162    100.0   98 of 98      100.0
-Power and link manager  231 of 232    99.6    199 of 202    98.5
-Registers and counters  82 of 82      100.0   121 of 122    99.2
+Lane transmit           61 of 61      100.0   42 of 42      100.0
+Lane receive            112 of 112    100.0   84 of 86      97.7
+FEC decoder             32 of 32      100.0   14 of 14      100.0
+RX checker              68 of 68      100.0   39 of 40      97.5
+Reorder buffer          160 of 160    100.0   96 of 96      100.0
+Power and link manager  237 of 241    98.3    203 of 206    98.5
+Registers and counters  83 of 83      100.0   123 of 124    99.2
 Top level               18 of 18      100.0   4 of 4        100.0
-Common                  127 of 127    100.0   24 of 24      100.0
-Whole design            1309 of 1310  99.9    793 of 800    99.1
+Common                  127 of 129    98.4    24 of 24      100.0
+Whole design            1321 of 1327  99.5    795 of 802    99.1
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 8 uncovered items, 3 are unreachable by design and 5 are reachable. The figures count every item, waived or not. The lowest units are the power and link manager at 99.6 % of lines and the RX checker at 97.6 % of branches.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 13 uncovered items, 3 are unreachable by design and 10 are reachable. The figures count every item, waived or not. The lowest units are the power and link manager at 98.3 % of lines and the RX checker at 97.5 % of branches.
 
 3.1 Merged with make long
 -------------------------
 
-The table below gives, for each unit, the share of lines and of branches hit by the runs of ``make test`` alone and by those runs merged with the runs of ``make long``. The ``make test`` runs are those of the CI run of commit 3a1d593, the RTL of this version (250 coverage files). The ``make long`` runs were made with ``JJ_COVERAGE=1 make long`` on commit 4b6bd6c (82 coverage files), whose RTL differs from that of 3a1d593 only in the tap of the deskew delay line, which moves the lines of ``jj_lane_deskew.sv`` below it. Their entries for that file were therefore removed from a copy of the long files before the merge, so the deskew counts the runs of ``make test`` alone. Both columns were written by ``make coverage``, with ``COVERAGE_RUNS=test`` and ``COVERAGE_RUNS=test,long``.
+The table below gives, for each unit, the share of lines and of branches hit by the runs of ``make test`` alone and by those runs merged with the runs of ``JJ_COVERAGE=1 make long JOBS=2``, made on the same commit and in the same build folder (82 coverage files, 73 tests, all passed). Both columns were written by ``make coverage``, with ``COVERAGE_RUNS=test`` and ``COVERAGE_RUNS=test,long``.
 
 ======================  ============  ============  ============  ============
 Unit                    Lines, test   Lines, both   Branches,     Branches,
@@ -170,32 +170,36 @@ Lane receive            100.0%        100.0%        97.7%         97.7%
 FEC decoder             100.0%        100.0%        100.0%        100.0%
 RX checker              100.0%        100.0%        97.5%         97.5%
 Reorder buffer          100.0%        100.0%        100.0%        100.0%
-Power and link manager  99.6%         99.6%         98.5%         98.5%
+Power and link manager  98.3%         98.3%         98.5%         98.5%
 Registers and counters  100.0%        100.0%        99.2%         99.2%
 Top level               100.0%        100.0%        100.0%        100.0%
 Common                  98.4%         98.4%         100.0%        100.0%
-Whole design            99.8%         99.8%         99.1%         99.1%
+Whole design            99.5%         99.5%         99.1%         99.1%
 ======================  ============  ============  ============  ============
 
-The long runs add no line, branch or functional bin to those of ``make test``. The merge leaves the same 10 uncovered items, 3 of them unreachable by design, and 87 of the 89 functional bins hit. The long runs alone hit 82 of the bins and leave 71 uncovered items, because they run only the top level. Two of the long runs failed in that run (section 4 of the README of this version), and their coverage files are counted.
+The long runs add no line, branch or functional bin to those of ``make test``. The merge leaves the same 13 uncovered items, 3 of them unreachable by design, and 87 of the 89 functional bins hit. The long runs alone hit 82 of the bins and leave 75 uncovered items, because they run only the top level.
 
 4 Uncovered lines and branches
 ==============================
 
-Every line and branch that no run of section 3 hit is listed in the table below, with the reason of ``scripts/coverage_reasons.tsv`` on that commit. Consecutive lines of one file with one reason share a row, and a branch is named by its arm. The run also reported three entries of the reasons file that matched no uncovered item (``jj_power_mgr.sv`` line 118 and ``jj_train_ctl.sv`` lines 144 and 201), which were removed after that commit, as described below.
+Every line and branch that no run of section 3 hit is listed in the table below, with the reason of ``scripts/coverage_reasons.tsv`` on that commit. Consecutive lines of one file with one reason share a row, and a branch is named by its arm. An item without an entry in the reasons file is reported as reachable with no reason.
 
-========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
-File                      Lines  Items             Reason
-========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
-rtl/ctrl/jj_idle_ctl.sv   114    branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
-rtl/ctrl/jj_power_mgr.sv  392    branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
-rtl/ctrl/jj_power_mgr.sv  624    line              Unreachable: the eight states fill the 3-bit state register
-rtl/ctrl/jj_regs.sv       266    branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_width_ctl.sv  346    branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
-rtl/rx/jj_lane_deskew.sv  181    branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
-rtl/rx/jj_lane_rx.sv      315    branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
-rtl/rx/jj_rx_check.sv     238    branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
-========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
+File                      Lines    Items             Reason
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
+rtl/common/jj_pkg.sv      67-68    line              Reachable, not yet tested
+rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
+rtl/ctrl/jj_power_mgr.sv  396      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  645      line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
+rtl/ctrl/jj_train_ctl.sv  164-166  line              Reachable, not yet tested
+rtl/ctrl/jj_width_ctl.sv  370      branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
+rtl/rx/jj_lane_deskew.sv  182      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
+rtl/rx/jj_lane_rx.sv      328      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
+rtl/rx/jj_rx_check.sv     237      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
+========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
+
+Lines 67 and 68 of the package are the two lines of the lane FIFO depth function, which is evaluated at elaboration only, so no run records them. Lines 164 to 166 of the training control clear the record of the far first flit when far training words arrive after that flit while this end still trains, which starts a new far training. The CI run of commit 3a1d593 hit them, and no test of this version reaches them. The far ALIGNED rule of this version makes an end count its sequences only while the far mark is 1, and the tests that took that path no longer leave the far end done first and training again while this end trains. The power manager unit test ``far_training_after_first_flit`` was written for this case after these runs, and its result is given in the README of this version.
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, their reasons are removed, and the run of section 3 records every one of their arms.
 
@@ -206,100 +210,100 @@ The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. T
 5 Functional coverage results
 =============================
 
-The functional bins were counted over the 163 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over the 200 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  =======
 Bin                                   Hits
 ====================================  =======
-credit.class0_zero_while_other_flows  38
-credit.class1_zero_while_other_flows  42
-credit.class2_zero_while_other_flows  31
-credit.class3_zero_while_other_flows  29
-header.ack_wrap                       117
-header.credit_wrap.class0             135
-header.credit_wrap.class1             135
-header.credit_wrap.class2             98
-header.credit_wrap.class3             83
-header.received.CREDIT                1260354
-header.received.IDLE_ACK              1235
+credit.class0_zero_while_other_flows  91
+credit.class1_zero_while_other_flows  92
+credit.class2_zero_while_other_flows  83
+credit.class3_zero_while_other_flows  81
+header.ack_wrap                       123
+header.credit_wrap.class0             154
+header.credit_wrap.class1             143
+header.credit_wrap.class2             101
+header.credit_wrap.class3             86
+header.received.CREDIT                1707766
+header.received.IDLE_ACK              4467
 header.received.IDLE_NAK              37
-header.received.IDLE_REQ              159
-header.received.INIT_DONE             730
+header.received.IDLE_REQ              182
+header.received.INIT_DONE             1029
 header.received.NOP                   24
-header.received.RETRAIN               142
-header.received.RETRY_GO_BACK         70
-header.received.RETRY_SELECTIVE       418
-header.received.WIDTH_GRANT           249
-header.received.WIDTH_REQ             304
-header.received.WIDTH_SWITCH          7543
-header.sent.CREDIT                    1267246
-header.sent.IDLE_ACK                  1243
+header.received.RETRAIN               238
+header.received.RETRY_GO_BACK         88
+header.received.RETRY_SELECTIVE       453
+header.received.WIDTH_GRANT           452
+header.received.WIDTH_REQ             588
+header.received.WIDTH_SWITCH          12848
+header.sent.CREDIT                    1711168
+header.sent.IDLE_ACK                  4494
 header.sent.IDLE_NAK                  37
-header.sent.IDLE_REQ                  163
-header.sent.INIT_DONE                 733
+header.sent.IDLE_REQ                  372
+header.sent.INIT_DONE                 1032
 header.sent.NOP                       miss
-header.sent.RETRAIN                   144
-header.sent.RETRY_GO_BACK             70
-header.sent.RETRY_SELECTIVE           428
-header.sent.WIDTH_GRANT               283
-header.sent.WIDTH_REQ                 305
-header.sent.WIDTH_SWITCH              7618
-idle.crossing_retry                   2
-idle.crossing_width                   166
-idle.entry                            190
+header.sent.RETRAIN                   239
+header.sent.RETRY_GO_BACK             89
+header.sent.RETRY_SELECTIVE           463
+header.sent.WIDTH_GRANT               486
+header.sent.WIDTH_REQ                 775
+header.sent.WIDTH_SWITCH              13044
+idle.crossing_retry                   1
+idle.crossing_width                   151
+idle.entry                            226
 idle.nak                              37
-idle.sleep                            157
-idle.wake.packer_busy                 44
-idle.wake.phy_wake_det                58
-idle.wake.retrain_req                 6
-idle.wake.return_pending              3
-idle.wake.tx_tvalid                   42
+idle.sleep                            192
+idle.wake.packer_busy                 58
+idle.wake.phy_wake_det                72
+idle.wake.retrain_req                 5
+idle.wake.return_pending              5
+idle.wake.tx_tvalid                   56
 idle.wake.tx_wake                     20
-packet.length_4KiB                    3702
-packet.length_64B                     18426
-packet.length_mix                     56710
-retrain.crc_hit                       29
-retrain.health_hit                    4
-retrain.lane_lost                     38
-retrain.retrain_req                   65
-retrain.retrain_rx                    15
-retrain.ts_in_flits                   98
+packet.length_4KiB                    4187
+packet.length_64B                     20306
+packet.length_mix                     61491
+retrain.crc_hit                       53
+retrain.health_hit                    2
+retrain.lane_lost                     61
+retrain.retrain_req                   111
+retrain.retrain_rx                    21
+retrain.ts_in_flits                   226
 retry.go_back.beyond_window           2
 retry.go_back.rob_full                miss
-retry.go_back.second_loss             22
-retry.go_back.table_full              43
-retry.go_back.timer                   3
-retry.holes_tracked.1                 18146
-retry.holes_tracked.2                 4035
-retry.holes_tracked.3                 4891
-retry.holes_tracked.4                 2143
-retry.retransmission_lost.go_back     84
-retry.retransmission_lost.selective   33
-retry.selective_repeated              61
-seq.sent_1023                         110
-seq.wrap_to_0                         110
-width.countdown_header_lost           75
-width.fail                            6
-width.lanes16.x16_to_x2               9
-width.lanes16.x16_to_x4               25
-width.lanes16.x16_to_x8               38
-width.lanes16.x2_to_x16               13
-width.lanes16.x2_to_x4                4
-width.lanes16.x2_to_x8                4
-width.lanes16.x4_to_x16               18
-width.lanes16.x4_to_x2                13
-width.lanes16.x4_to_x8                6
-width.lanes16.x8_to_x16               22
-width.lanes16.x8_to_x2                3
-width.lanes16.x8_to_x4                15
-width.lanes4.x2_to_x4                 21
-width.lanes4.x4_to_x2                 24
-width.lanes8.x2_to_x4                 3
-width.lanes8.x2_to_x8                 5
-width.lanes8.x4_to_x2                 2
-width.lanes8.x4_to_x8                 6
-width.lanes8.x8_to_x2                 8
-width.lanes8.x8_to_x4                 7
+retry.go_back.second_loss             27
+retry.go_back.table_full              58
+retry.go_back.timer                   2
+retry.holes_tracked.1                 20202
+retry.holes_tracked.2                 4008
+retry.holes_tracked.3                 3641
+retry.holes_tracked.4                 3006
+retry.retransmission_lost.go_back     114
+retry.retransmission_lost.selective   31
+retry.selective_repeated              64
+seq.sent_1023                         114
+seq.wrap_to_0                         114
+width.countdown_header_lost           196
+width.fail                            18
+width.lanes16.x16_to_x2               11
+width.lanes16.x16_to_x4               37
+width.lanes16.x16_to_x8               70
+width.lanes16.x2_to_x16               14
+width.lanes16.x2_to_x4                7
+width.lanes16.x2_to_x8                6
+width.lanes16.x4_to_x16               31
+width.lanes16.x4_to_x2                12
+width.lanes16.x4_to_x8                7
+width.lanes16.x8_to_x16               57
+width.lanes16.x8_to_x2                2
+width.lanes16.x8_to_x4                14
+width.lanes4.x2_to_x4                 24
+width.lanes4.x4_to_x2                 22
+width.lanes8.x2_to_x4                 2
+width.lanes8.x2_to_x8                 18
+width.lanes8.x4_to_x2                 1
+width.lanes8.x4_to_x8                 31
+width.lanes8.x8_to_x2                 20
+width.lanes8.x8_to_x4                 35
 ====================================  =======
 
 The bins that the previous version missed are listed in the table below with their reasons and the tests that hit them since.
@@ -331,9 +335,7 @@ The argument is also checked in simulation. The link testbench binds the checker
 6 What was not run
 ==================
 
-The figures of sections 3 to 5 come from ``make test`` alone, as in CI. The tests of ``make long`` were not run with coverage on this version, so the long random run, the long retrain, width and idle runs, the width steps at LANES 8 and 4 and the long top-level builds are not counted, and no figure of ``make test`` and ``make long`` merged is given. An earlier run with coverage, on an earlier commit, held a part of ``make test`` together with the tests ``lossy``, ``lane_down`` and ``width_every_step`` at LANES 8 and 4 of ``make long``, and gave 99.0 % of lines and 97.9 % of branches.
-
-``JJ_COVERAGE=1 make test`` was then started on commit ae62f66 with 3 workers into a build folder of its own, to be followed by ``make long`` and by ``make coverage`` of each kind of run. The machine was shared with a layout run and other simulations. The run was stopped after 75 minutes, with 24 of the 255 tests of ``make test`` passed, none failed and no unit test started, because the RX checker changed after that commit and the machine was needed for the CI run of the new RTL. ``make long`` was never started. The 24 coverage files are too few to stand for ``make test``, so no figure of that run is given, and sections 3 to 5 keep the figures of commit 76cf4af.
+CI runs ``make test`` with coverage and no ``make long``, so a CI run gives the figures of section 3 alone. The merge of section 3.1 was made outside CI. The long runs add no item, so the figures of ``make test`` stand for both.
 
 The tests below were added for coverage items of an earlier run, and each was then run alone with ``JJ_COVERAGE=1`` at seeds 1, 2 and 3 and without coverage at seed 1, with the real time of the simulation at seed 1 on the shared machine given. Each is part of ``make test`` and of the run of section 3, where it passed, and the line numbers are those of the RTL of its time.
 
