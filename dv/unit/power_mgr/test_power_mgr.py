@@ -2128,6 +2128,183 @@ async def health_held_through_far_retrain(dut):
 
 
 # ============================================================================
+# Far end training again after its first flit
+# ============================================================================
+
+
+class RetrainWatch:
+    """This end's states, training words and count start, cycle by cycle.
+
+    The count start is the strobe from which the DUT's own ALIGNED and the
+    far ALIGNED mark on lane 0 have both been 1 in its training, with LIVE
+    equal at both ends throughout.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.states = [bench.state()]
+        self.strobes = 0
+        self.far_mark = 0
+        self.own_mark = False
+        self.count_start = None
+        self.count_starts = 0
+        self.completed = None
+        self.problems = []
+
+    async def step(self):
+        bench = self.bench
+        dut, peer = bench.dut, bench.peer
+        await bench.step()
+        state = bench.state()
+        if state != self.states[-1]:
+            self.states.append(state)
+        strobe = (bench.cycle % 16) != 15
+
+        # Far mark as driven on lane 0 in this cycle
+        if peer.sending_training() and strobe:
+            self.far_mark = peer.mark()
+
+        # Own training words
+        training = int(dut.tx_train.value) & lane_mask(int(dut.tx_width.value))
+        if training and state == RETRAIN:
+            if int(dut.tx_live.value) != 1:
+                self.problems.append(f"training word with LIVE = 0 in RETRAIN, cycle {bench.cycle}")
+            mark = int(dut.tx_aligned.value)
+            if self.own_mark and not mark:
+                self.problems.append(f"own ALIGNED fell with the receiver aligned, cycle {bench.cycle}")
+            self.own_mark |= bool(mark)
+            if mark and self.far_mark:
+                if self.count_start is None:
+                    self.count_start = self.strobes
+                    self.count_starts += 1
+            else:
+                self.count_start = None
+        if state != RETRAIN and self.states[-2:] == [RETRAIN, state] and self.completed is None:
+            if self.count_start is None:
+                self.problems.append(f"retrain completed without its conditions, cycle {bench.cycle}")
+            else:
+                self.completed = self.strobes - self.count_start
+        self.strobes += int(strobe)
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            await self.step()
+            if condition():
+                return
+        raise AssertionError(f"{what} not reached in {limit} cycles")
+
+    def counted(self):
+        """Whole sequences since the count start."""
+        return 0 if self.count_start is None else (self.strobes - self.count_start) // SEQUENCE_WORDS
+
+
+FAR_FLITS_BEFORE_AGAIN = 16
+FAR_EXTRA_AGAIN = 40
+
+
+async def far_trains_again(dut, seed, falling):
+    """This end retrains from IDLE_ENTRY with its transmit lanes asleep, so
+    no RETRAIN flit goes out and the far end wakes on phy_wake_det. The far
+    wake completes after 8 sequences, and this end frames its flits while
+    it still counts 64. The far end then stamps RETRAIN and trains again,
+    with its ALIGNED mark 1 throughout or falling until its lanes realign.
+    This end must drop that first flit and train on, count as the far mark
+    rule gives, and enter ACTIVE on its own count. It then takes the far
+    training words as that training, with HEALTH_TIMEOUT at its minimum, and
+    both ends end in ACTIVE after one retrain."""
+    bench = PowerBench(dut, seed)
+    await idle_up(bench)
+    peer = bench.peer
+    far_answers(bench, CTL_IDLE_ACK)
+    dut.idle_en.value = 1
+    await bench.run_until(lambda: bench.state() == IDLE_ENTRY, 3000, "IDLE_ENTRY")
+    dut.idle_en.value = 0
+    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 1000, "transmit lanes asleep")
+    await bench.run(20)
+    assert bench.state() == IDLE_ENTRY
+    dut.health_timeout.value = HEALTH_MIN
+    bench.stamped.clear()
+
+    # Own retrain, far wake
+    watch = RetrainWatch(bench)
+    bench.force = {"retrain_req": 1}
+    await watch.step()
+    bench.force = {"retrain_req": 0}
+    await watch.step()
+    bench.force = {}
+    await watch.until(lambda: int(dut.tx_train.value) != 0, 100, "retrain training")
+    far_wakes(bench)
+    await watch.until(lambda: peer.state == "active", 3000, "end of the far wake")
+    assert bench.state() == RETRAIN and watch.counted() < 16
+
+    # Far flits framed while this end counts
+    flits = 0
+    while flits < FAR_FLITS_BEFORE_AGAIN:
+        await watch.step()
+        flits += int(dut.rx_flit.value)
+        assert bench.state() == RETRAIN, "retrain completed short of 64 sequences"
+    bench.send(control_msg(CTL_RETRAIN, 0), data=0)
+    await watch.until(lambda: not bench.far_msgs, 100, "far RETRAIN flit")
+
+    # Far training again from the next word slot
+    counted = watch.counted()
+    assert bench.state() == RETRAIN and int(dut.tx_train.value) != 0
+    assert 16 <= counted < 48, f"far end trains again after {counted} of this end's sequences"
+    peer.extra = FAR_EXTRA_AGAIN
+    peer.train_again()
+    if falling:
+        peer.lose_alignment()
+    await watch.until(lambda: int(dut.rx_ts_lanes.value) & 1, 40, "far training word on lane 0")
+    assert int(dut.rx_ts_aligned.value) == int(not falling)
+    assert bench.state() == RETRAIN
+
+    # This end completes on its own count
+    await watch.until(lambda: bench.state() != RETRAIN, 20000, "end of this end's retrain")
+    assert bench.state() == ACTIVE, f"retrain ended in state {bench.state()}"
+    assert peer.sending_training(), "far end completed first"
+    whole = TRAIN_SEQUENCES * SEQUENCE_WORDS
+    assert watch.completed is not None and whole <= watch.completed <= whole + 2 * SEQUENCE_WORDS, \
+        f"retrain completed {watch.completed} words after its conditions, {whole} due"
+    if falling:
+        assert watch.count_starts == 2, f"{watch.count_starts} count starts, the far mark fell once"
+    else:
+        assert watch.count_starts == 1, f"{watch.count_starts} count starts with the far mark 1 throughout"
+    entered = bench.cycle
+    await watch.until(lambda: int(dut.tx_flits.value) == 1, 2 * SEQUENCE_WORDS + 2, "own first flit")
+    assert int(dut.tx_train.value) == 0
+
+    # Far training words while this end waits for the far first flit
+    words = 0
+    while peer.state != "active":
+        await watch.step()
+        words += int(dut.rx_ts_valid.value)
+        assert bench.state() == ACTIVE, \
+            f"far training words after the dropped first flit left ACTIVE, cycle {bench.cycle}"
+        assert bench.cycle - entered < 5000, "far end never completed"
+    waited = bench.cycle - entered
+    assert words > 100 and waited > HEALTH_MIN, f"{words} far words in a wait of {waited} cycles"
+    await bench.run(600)
+    assert bench.state() == ACTIVE and int(dut.link_active.value) == 1 and int(dut.link_down.value) == 0
+    assert watch.states == [IDLE_ENTRY, RETRAIN, ACTIVE], f"states {watch.states}"
+    assert not watch.problems, "\n".join(watch.problems[:10])
+    assert (CTL_RETRAIN, 0) not in bench.stamped, "RETRAIN stamped"
+    assert bench.events["retrain"] == 1 and bench.events["retrain_done"] == 1
+    assert bench.events["link_down"] == 0 and bench.events["train_timeout"] == 0
+
+
+@cocotb.test()
+async def far_trains_again_aligned(dut):
+    """Far end trains again after its first flit, ALIGNED = 1 throughout."""
+    await far_trains_again(dut, 61, falling=False)
+
+
+@cocotb.test()
+async def far_trains_again_mark_falls(dut):
+    """Far end trains again after its first flit, its ALIGNED mark falling."""
+    await far_trains_again(dut, 62, falling=True)
+
+
+# ============================================================================
 # Far receiver losing its lanes late in a training
 # ============================================================================
 
