@@ -121,8 +121,10 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     LINK_EN pulse in SLEEP, the transmit width and
                                                     lane enables reloaded only at a sequence
                                                     boundary after a link-down at each word of a
-                                                    sequence, and IDLE_ACK in every header that
-                                                    rules 1 to 4 leave free
+                                                    sequence, IDLE_ACK in every header that rules
+                                                    1 to 4 leave free, and a far end that trains
+                                                    again after its first flit while the end still
+                                                    trains, with its ALIGNED mark held or falling
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C, a
                                                     fault wins over a clear), core and APB reset

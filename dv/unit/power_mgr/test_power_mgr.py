@@ -2277,13 +2277,14 @@ async def far_trains_again(dut, seed, falling):
     words = 0
     while peer.state != "active":
         await watch.step()
-        words += int(dut.rx_ts_valid.value)
+        words += int(dut.rx_ts_lanes.value) & 1
         assert bench.state() == ACTIVE, \
             f"far training words after the dropped first flit left ACTIVE, cycle {bench.cycle}"
         assert bench.cycle - entered < 5000, "far end never completed"
     waited = bench.cycle - entered
-    assert words > 100 and waited > HEALTH_MIN, f"{words} far words in a wait of {waited} cycles"
-    await bench.run(600)
+    assert words > 100 and waited > HEALTH_MIN, f"{words} far words on lane 0 in a wait of {waited} cycles"
+    for _ in range(600):
+        await watch.step()
     assert bench.state() == ACTIVE and int(dut.link_active.value) == 1 and int(dut.link_down.value) == 0
     assert watch.states == [IDLE_ENTRY, RETRAIN, ACTIVE], f"states {watch.states}"
     assert not watch.problems, "\n".join(watch.problems[:10])
