@@ -199,7 +199,7 @@ rtl/rx/jj_lane_rx.sv      328      branch else       Reachable, not yet tested: 
 rtl/rx/jj_rx_check.sv     237      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
 ========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
-Lines 67 and 68 of the package are the two lines of the lane FIFO depth function, which is evaluated at elaboration only, so no run records them. Lines 164 to 166 of the training control clear the record of the far first flit when far training words arrive after that flit while this end still trains, which starts a new far training. The CI run of commit 3a1d593 hit them, and no test of this version reaches them. The far ALIGNED rule of this version makes an end count its sequences only while the far mark is 1, and the tests that took that path no longer leave the far end done first and training again while this end trains. The power manager unit test ``far_training_after_first_flit`` was written for this case after these runs, and its result is given in the README of this version.
+Lines 67 and 68 of the package are the two lines of the lane FIFO depth function, which is evaluated at elaboration only, so no run records them. Lines 164 to 166 of the training control clear the record of the far first flit when far training words arrive after that flit while this end still trains, which starts a new far training. The CI run of commit 3a1d593 hit them, and no test of this version reaches them. The far ALIGNED rule of this version makes an end count its sequences only while the far mark is 1, and the tests that took that path no longer leave the far end done first and training again while this end trains. The power manager unit tests ``far_trains_again_aligned`` and ``far_trains_again_mark_falls`` were written for this case after these runs. Run alone at ``test_power_mgr[16]`` with coverage, each hits the block of these lines once, and the other tests of that testbench leave them uncovered. Both pass at LANES 4, 8 and 16 and are part of ``make test`` from commit 0cf96b7.
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, their reasons are removed, and the run of section 3 records every one of their arms.
 

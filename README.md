@@ -127,7 +127,7 @@ The items below are open in this version. Each has its reason.
 | Link model | The CREDIT rotation check of the link model accepts 16 consecutive headers without a class's CREDIT, one more than section 4.4 of the Juja-DLL Interface Specification allows. The CREDIT grant monitor bounds the grants by 1,020 credits rather than by CREDIT_ADV, so it is weaker in a test that lowers CREDIT_ADV. After a far LIVE = 0 training the variant `timeout` of `test_far_down_wait` now ends on end a's own training timeout, so only the variant `reset` checks that a takes its link down on the far LIVE = 0 words. |
 | Wants at a drop | A retrain, a link-down or an abandoned change clears the IDLE_REQ, IDLE_ACK, IDLE_NAK, WIDTH_REQ and WIDTH_GRANT want registers one cycle after the drop. The idle and width controls now also withhold each want from the CONTROL arbiter in the drop cycle itself (Juja-DLL Design Review, row V7), and the power manager unit tests `wants_dropped_at_once` and `idle_request_in_training` reach that cycle behind a request stamped in the cycle before. The gate adds the drop term, which comes from the next link state, to the load path of the arbiter's request register. The unit runs of the power manager named in the row on full-size synthesis were made with the gate, and their worst setup path into that register has 260.6 ps at 4-64-4 and 312.0 ps at 16-256-4. The whole block was synthesized with it in the run of commit ae62f66 named in that row. The long storm runs (`test_hunt_apb_storm_long` at seeds 1 to 5 at LANES 16, 8 and 4) pass on the RTL of commit 9b01c28, which has the gate. |
 | Abandoned width change | After a change abandoned with every grant lost, the far receiver stays armed, and answers IDLE_REQ with IDLE_NAK, for up to TRAIN_TIMEOUT cycles after its last WIDTH_GRANT (Juja-DLL Interface Specification, section 8.3). `width_grants_lost` covers this. |
-| Coverage | The coverage figures of section 3 come from `JJ_COVERAGE=1 make test` and `make long` on commit ce525ee, outside CI, in one build folder (Juja-DLL Coverage, sections 3 to 5). Lines 164 to 166 of the training control, which clear the record of the far first flit when a far training starts again while this end still trains, were hit in the CI run of commit 3a1d593 and are reached by no test of `make test` or `make long` on this RTL, because under the far ALIGNED rule those tests no longer leave the far end done first and training again while this end trains. The training and health timers saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
+| Coverage | The coverage figures of section 3 come from `JJ_COVERAGE=1 make test` and `make long` on commit ce525ee, outside CI, in one build folder (Juja-DLL Coverage, sections 3 to 5). Lines 164 to 166 of the training control, which clear the record of the far first flit when a far training starts again while this end still trains, were hit in the CI run of commit 3a1d593 and were reached by no test of `make test` or `make long` in those runs, because under the far ALIGNED rule those tests no longer leave the far end done first and training again while this end trains. The power manager unit tests `far_trains_again_aligned` and `far_trains_again_mark_falls`, added after those runs, build that case, pass at LANES 4, 8 and 16 and hit those lines in a run of that testbench alone with coverage. They are a far wake against this end's retrain only, with a far end modelled in the unit testbench, and the two-end link has no such test. The training and health timers saturate inside an increment that has no coverage point, so that saturation is neither counted nor reached. `header.sent.NOP` and `go_back.rob_full` are unreachable by design, argued in the Juja-DLL Coverage, and the assertion `no_overflow` of `jj_reorder_link_chk` fails any two-end run in which the reorder overflow fires. It held in the runs named in the row on the reorder skid depth. |
 | Counters after lost lanes | After lost lanes the long random run compares only FLITS_TX, REPLAYED and RETRY_REQ, because the channel model cannot predict the flits dropped while a lane realigns. `test_hunt_link_en_toggle` checks the exact count of a flit cut by LINK_EN = 0. Over seeds 1 to 5 at 4-64-2 the seven cut flits were all new data flits, so the counts of a cut replay and a cut RETRY flit are checked by the test but were not reached. |
 | Protocol models | Reduced to a window of 2 with one tracked hole. A window of 4 with two trackers did not finish within the limit. See the Juja-DLL Protocol Models. |
 | Register conflicts | Same-cycle conflicts (counter clear against increment, interrupt set against clear) are pinned to the cycle on the register block alone. In the running link `test_hunt_register_race` clears counters and interrupts at random times under traffic with errors and can bound an event only to a few cycles (8 either side at the sender, up to 40 after arrival at the receiver). |
