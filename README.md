@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again, and the lane FIFO and five of the six parts of the TX packer, flit builder and RX checker that had never been laid out were laid out for the first time, each passing (section 4). The testbench has gained four tests since commit 6feb198, without a change of RTL: `test_control_repeat_spacing`, `test_retrain_far_widen`, which also kills M176 at the top level, the power manager tests `far_trains_again_aligned` and `far_trains_again_mark_falls`, and `test_widening_dropped`, an expected failure on the known issue of the dropped widening. `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran again on commit 671046c, the RTL of this version, and gave every figure of the earlier run on commit 4471c80 again. `make long` passed all 73 of its tests on commit ce525ee, where the coverage of `make test` merged with it was measured. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again, and the lane FIFO and five of the six parts of the TX packer, flit builder and RX checker that had never been laid out were laid out for the first time, each passing (section 4). The testbench has gained five tests since commit 6feb198, without a change of RTL: `test_control_repeat_spacing`, `test_retrain_far_widen`, which also kills M176 at the top level, the power manager tests `far_trains_again_aligned` and `far_trains_again_mark_falls`, and `test_widening_dropped`, an expected failure on the known issue of the dropped widening. `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran again on commit 671046c, the RTL of this version, and gave every figure of the earlier run on commit 4471c80 again. `make long` passed all 73 of its tests on commit ce525ee, where the coverage of `make test` merged with it was measured. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` rows come from runs of `make test` and `make long` on commit ce525ee, and the `make formal` row from the CI run of commit 3a1d593, before the mends of this version. The `make measure` rows were measured on commit 671046c, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option (674 s, 91 s and 79 s). Every figure is the same as in the run on commit 4471c80. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
