@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again, and the lane FIFO and five of the six parts of the TX packer, flit builder and RX checker that had never been laid out were laid out for the first time, each passing (section 4). The testbench has gained five tests since commit 6feb198, without a change of RTL: `test_control_repeat_spacing`, `test_retrain_far_widen`, which also kills M176 at the top level, the power manager tests `far_trains_again_aligned` and `far_trains_again_mark_falls`, and `test_widening_dropped`, an expected failure on the known issue of the dropped widening. `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran again on commit 671046c, the RTL of this version, and gave every figure of the earlier run on commit 4471c80 again. `make long` passed all 73 of its tests on commit ce525ee, where the coverage of `make test` merged with it was measured. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit 6feb198. Against commit 3a1d593 it mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints now bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The units that changed were laid out again, and the lane FIFO and the six parts of the TX packer, flit builder and RX checker that had never been laid out were laid out for the first time, each passing (section 4). The testbench has gained five tests since commit 6feb198, without a change of RTL: `test_control_repeat_spacing`, `test_retrain_far_widen`, which also kills M176 at the top level, the power manager tests `far_trains_again_aligned` and `far_trains_again_mark_falls`, and `test_widening_dropped`, an expected failure on the known issue of the dropped widening. `make synth` of the whole block on commit 87c3c29, whose RTL is that of this version, meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran again on commit 671046c, the RTL of this version, and gave every figure of the earlier run on commit 4471c80 again. `make long` passed all 73 of its tests on commit ce525ee, where the coverage of `make test` merged with it was measured. Of the long runs, `test_hunt_request_cluster_long[16]`, which failed on the previous version, passes on the lane transmit and width control mends. `.ci/run` on a clean clone of commit cec24a3 with CI=true and an empty HOME passed lint, elab, `make test` (291 tests), coverage and formal, and its mutants stage found M167 and M176 surviving (section 4). The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` rows come from runs of `make test` and `make long` on commit ce525ee, and the `make formal` row from the CI run of commit 3a1d593, before the mends of this version. The `make measure` rows were measured on commit 671046c, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option (674 s, 91 s and 79 s). Every figure is the same as in the run on commit 4471c80. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -82,7 +82,7 @@ The figures below were measured by the make target named in each row, each on th
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 16-256-4 with its RAM macros, slow and fast corners | met | setup 27.0 ps and hold 13.0 ps (SS), setup 734.0 ps and hold 27.3 ps (FF), 586,559 cells with 64 macros, with no macro pin missing hold (worst 7.7 ps at FF) and the clock gating checks of 106 ICG cells in the rule, in one run on commit 87c3c29, whose RTL is that of this version (Juja-DLL Synthesis and Timing, section 4) | `make synth` |
 | Setup and hold slack at 533 MHz, whole `jj_dll` at 4-64-4, slow and fast corners | met | met on commit 87c3c29, whose RTL is that of this version: setup 41.0 ps and hold 13.0 ps (SS), setup 702.5 ps and hold 27.3 ps (FF), 423,033 cells with 24 macros, with hold at the 1,920 replay macro data pins (-1.7 ps at FF) left to layout, where `jj_replay_buf` meets it. Every unit timed alone meets setup and hold, apart from those replay macro pins (-5.3 ps at FF). The worst setup path runs from the input `phy_tx_strobe` through lane transmit, the message scheduler and the power manager to the flop `train_over` of the training control, 31 cells deep, where the run of commit 93f8428, before the mends of this version, met setup between the same two points with 115.6 ps (Juja-DLL Synthesis and Timing, section 5.5) | `make synth SYNTH_BUILD=4-64-4` |
 | Whole-block netlist at 4-64-4 | leaves reset from X with every control output known, one top-level test passes with both ends as the netlist | passed on commit 671046c, the RTL of this version: no unknown output in 200 cycles after reset, `ID` = 4A4A0100, and `bringup` with both ends as the netlist in Icarus, in one run of 785 s at a peak of 7.0 GB (Juja-DLL Synthesis and Timing, section 11.3) | `make gls-top` |
-| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 25 of the 30 units and parts pass on the RTL of this version. The units changed in this version pass on its RTL and constraints: jj_power_mgr (dcf74b6, 4,111 cells, WC setup 185.7 ps and hold 51.4 ps, BC setup 487.4 ps and hold 43.7 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps), jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps) and jj_lane_tx_stripe (671046c, 19,590 cells, WC 174.9 and 56.0 ps, BC 457.2 and 35.4 ps). jj_lane_fifo (671046c, 19,335 cells, WC 415.8 and 44.6 ps, BC 604.2 and 31.3 ps), jj_rx_check_low (e975af5, 26,563 cells, WC 576.2 and 21.9 ps, BC 911.4 and 16.9 ps), jj_flit_builder_low (e975af5, 29,176 cells, WC 635.4 and 41.0 ps, BC 908.7 and 15.7 ps), jj_tx_packer_write (e975af5, 33,306 cells, WC 21.1 and 66.1 ps, BC 614.7 and 43.8 ps), jj_rx_check_high (e975af5, 26,683 cells, WC 537.1 and 24.5 ps, BC 930.5 and 17.1 ps) and jj_flit_builder_high (e975af5, 29,791 cells, WC 614.5 and 41.8 ps, BC 899.4 and 14.1 ps) pass on their first layouts. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory, and jj_tx_packer_read has not been laid out (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
+| Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 26 of the 30 units and parts pass on the RTL of this version. The units changed in this version pass on its RTL and constraints: jj_power_mgr (dcf74b6, 4,111 cells, WC setup 185.7 ps and hold 51.4 ps, BC setup 487.4 ps and hold 43.7 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps), jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps) and jj_lane_tx_stripe (671046c, 19,590 cells, WC 174.9 and 56.0 ps, BC 457.2 and 35.4 ps). jj_lane_fifo (671046c, 19,335 cells, WC 415.8 and 44.6 ps, BC 604.2 and 31.3 ps), jj_rx_check_low (e975af5, 26,563 cells, WC 576.2 and 21.9 ps, BC 911.4 and 16.9 ps), jj_flit_builder_low (e975af5, 29,176 cells, WC 635.4 and 41.0 ps, BC 908.7 and 15.7 ps), jj_tx_packer_write (e975af5, 33,306 cells, WC 21.1 and 66.1 ps, BC 614.7 and 43.8 ps), jj_rx_check_high (e975af5, 26,683 cells, WC 537.1 and 24.5 ps, BC 930.5 and 17.1 ps), jj_flit_builder_high (e975af5, 29,791 cells, WC 614.5 and 41.8 ps, BC 899.4 and 14.1 ps) and jj_tx_packer_read (e975af5, 34,296 cells, WC 59.2 and 102.9 ps, BC 474.2 and 41.6 ps) pass on their first layouts. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin and jj_lane_rx_align were stopped in detailed routing for memory (Juja-DLL Synthesis and Timing, section 9) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.3% of lines (power and link manager, where three lines of the training control are not reached) and 97.5% of branches (RX checker), whole design 99.5% and 99.1%, from `JJ_COVERAGE=1 make test` on commit ce525ee, the RTL of this version. Merged with the 82 runs of `make long` on the same commit, every unit has the same figures (Juja-DLL Coverage, sections 3, 3.1 and 4) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, on commit ce525ee, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
 | Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 232 s, in the same run | `make formal` |
@@ -107,7 +107,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 to 0.55 GB per thousand cells, 16.8 GB for `jj_tx_packer_write` and 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps) were stopped in detailed routing for memory, and runs of `jj_lane_fifo` and `jj_lane_tx_stripe` were stopped at the end of a session or when the machine was shut down before the runs that passed. None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. One part has not been laid out, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed runs of the routed jj_lane_fifo of this version and of jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
+| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 to 0.55 GB per thousand cells, 16.8 GB for `jj_tx_packer_write` and 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` (no overflow in global routing, an estimated 38.2 ps of setup slack) and `jj_lane_rx_align` (no overflow, an estimated 409.5 ps) were stopped in detailed routing for memory, and runs of `jj_lane_fifo` and `jj_lane_tx_stripe` were stopped at the end of a session or when the machine was shut down before the runs that passed. None of them counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Every part has had a layout run, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed runs of the routed jj_lane_fifo of this version and of jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 87c3c29 the block misses it by 1.7 ps on the 1,920 data pins of the replay macros (5.3 ps in the unit run of `u_replay_buf`), which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 87c3c29 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this check marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit 87c3c29, whose RTL is that of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 27.0 ps on a path that ends at the sleep register of replay bank 3, where the run of commit ae62f66 traced the worst path from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again. The reorder buffer meets setup with 140.3 ps at SS timed alone, where the run of commit 9d396c1 on the same reorder RTL gave 18.5 ps, and neither the difference nor its worst path was traced. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 in the run of commit 9d396c1 was reported as starting at `u_datapath_gate/clk_gated`, and the depth column counted the ICG cell (43 where the path had 42 cells after its start flop). The start of the worst path of the run of commit 87c3c29 was not read. The slack figures are not affected. |
