@@ -203,6 +203,7 @@ class PowerBench:
         self.trained = 0
         self.enabled_before = 0
         self.counts = {"width_change": 0, "width_fail": 0, "idle_enter": 0, "idle_exit": 0}
+        self.watchers = []
 
     async def start(self, peer, sw_width, train_timeout=0x10000, health_timeout=0x1000,
                     retry_timeout=64):
@@ -389,6 +390,8 @@ class PowerBench:
         dut.req_ready.value = ready
         for name, value in self.force.items():
             getattr(dut, name).value = value
+        for sample in self.watchers:
+            sample()
 
     def lane_transmit(self, strobe):
         """Trained lanes of lane transmit: a lane trains from a sequence
@@ -2150,11 +2153,11 @@ class RetrainWatch:
         self.count_starts = 0
         self.completed = None
         self.problems = []
+        bench.watchers.append(self.sample)
 
-    async def step(self):
+    def sample(self):
         bench = self.bench
         dut, peer = bench.dut, bench.peer
-        await bench.step()
         state = bench.state()
         if state != self.states[-1]:
             self.states.append(state)
@@ -2185,13 +2188,6 @@ class RetrainWatch:
             else:
                 self.completed = self.strobes - self.count_start
         self.strobes += int(strobe)
-
-    async def until(self, condition, limit, what):
-        for _ in range(limit):
-            await self.step()
-            if condition():
-                return
-        raise AssertionError(f"{what} not reached in {limit} cycles")
 
     def counted(self):
         """Whole sequences since the count start."""
@@ -2228,23 +2224,23 @@ async def far_trains_again(dut, seed, falling):
     # Own retrain, far wake
     watch = RetrainWatch(bench)
     bench.force = {"retrain_req": 1}
-    await watch.step()
+    await bench.step()
     bench.force = {"retrain_req": 0}
-    await watch.step()
+    await bench.step()
     bench.force = {}
-    await watch.until(lambda: int(dut.tx_train.value) != 0, 100, "retrain training")
+    await bench.run_until(lambda: int(dut.tx_train.value) != 0, 100, "retrain training")
     far_wakes(bench)
-    await watch.until(lambda: peer.state == "active", 3000, "end of the far wake")
+    await bench.run_until(lambda: peer.state == "active", 3000, "end of the far wake")
     assert bench.state() == RETRAIN and watch.counted() < 16
 
     # Far flits framed while this end counts
     flits = 0
     while flits < FAR_FLITS_BEFORE_AGAIN:
-        await watch.step()
+        await bench.step()
         flits += int(dut.rx_flit.value)
         assert bench.state() == RETRAIN, "retrain completed short of 64 sequences"
     bench.send(control_msg(CTL_RETRAIN, 0), data=0)
-    await watch.until(lambda: not bench.far_msgs, 100, "far RETRAIN flit")
+    await bench.run_until(lambda: not bench.far_msgs, 100, "far RETRAIN flit")
 
     # Far training again from the next word slot
     counted = watch.counted()
@@ -2254,12 +2250,12 @@ async def far_trains_again(dut, seed, falling):
     peer.train_again()
     if falling:
         peer.lose_alignment()
-    await watch.until(lambda: int(dut.rx_ts_lanes.value) & 1, 40, "far training word on lane 0")
+    await bench.run_until(lambda: int(dut.rx_ts_lanes.value) & 1, 40, "far training word on lane 0")
     assert int(dut.rx_ts_aligned.value) == int(not falling)
     assert bench.state() == RETRAIN
 
     # This end completes on its own count
-    await watch.until(lambda: bench.state() != RETRAIN, 20000, "end of this end's retrain")
+    await bench.run_until(lambda: bench.state() != RETRAIN, 20000, "end of this end's retrain")
     assert bench.state() == ACTIVE, f"retrain ended in state {bench.state()}"
     assert peer.sending_training(), "far end completed first"
     whole = TRAIN_SEQUENCES * SEQUENCE_WORDS
@@ -2270,21 +2266,20 @@ async def far_trains_again(dut, seed, falling):
     else:
         assert watch.count_starts == 1, f"{watch.count_starts} count starts with the far mark 1 throughout"
     entered = bench.cycle
-    await watch.until(lambda: int(dut.tx_flits.value) == 1, 2 * SEQUENCE_WORDS + 2, "own first flit")
+    await bench.run_until(lambda: int(dut.tx_flits.value) == 1, 2 * SEQUENCE_WORDS + 2, "own first flit")
     assert int(dut.tx_train.value) == 0
 
     # Far training words while this end waits for the far first flit
     words = 0
     while peer.state != "active":
-        await watch.step()
+        await bench.step()
         words += int(dut.rx_ts_lanes.value) & 1
         assert bench.state() == ACTIVE, \
             f"far training words after the dropped first flit left ACTIVE, cycle {bench.cycle}"
         assert bench.cycle - entered < 5000, "far end never completed"
     waited = bench.cycle - entered
     assert words > 100 and waited > HEALTH_MIN, f"{words} far words on lane 0 in a wait of {waited} cycles"
-    for _ in range(600):
-        await watch.step()
+    await bench.run(600)
     assert bench.state() == ACTIVE and int(dut.link_active.value) == 1 and int(dut.link_down.value) == 0
     assert watch.states == [IDLE_ENTRY, RETRAIN, ACTIVE], f"states {watch.states}"
     assert not watch.problems, "\n".join(watch.problems[:10])
