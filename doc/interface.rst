@@ -61,7 +61,7 @@ Port        Dir  Width  Description
 core_clk    in   1      Core clock, 533.33 MHz nominal
 core_rst_n  in   1      Core domain reset, active low, asserted asynchronously
                         and released through a synchronizer inside the block
-apb_clk     in   1      APB clock, asynchronous to core_clk
+apb_clk     in   1      APB clock, asynchronous to core_clk, at most 100 MHz
 apb_rst_n   in   1      APB domain reset, active low, handled like core_rst_n
 scan_en     in   1      Scan enable, held low in functional operation. While it
                         is high every clock gate of the block is open, as if
@@ -689,7 +689,7 @@ The transmitter takes a WIDTH_GRANT for its new width only from the cycle after 
 8.4 Countdown and switch
 ------------------------
 
-On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on down to 1 into 31 consecutive wire flits at the old width. The wire flit after the one with countdown 1 is the switch flit, the first flit at the new width. The switch flit always starts at a word slot whose wire-word count is a multiple of 8, so that returning lanes leave training at a sequence boundary. The transmitter therefore delays the start of the countdown by up to 7 wire flits at x16, 3 at x8 and 1 at x4. One of the 31 headers may carry RETRY in place of its WIDTH_SWITCH, and the count still advances over it. A receiver acts only on a trusted countdown header that it checks before the switch flit reaches its destriper, which holds at every width for countdown 9 or more, and it then knows that the switch flit is the c-th wire flit after that header, where c is its countdown. It counts wire flits, including those that fail their CRC check. At x16 at least eight of the countdown headers are checked before the switch flit reaches the receiver's destriper.
+On the grant the transmitter stamps WIDTH_SWITCH with countdown 31, 30 and so on down to 1 into 31 consecutive wire flits at the old width. The wire flit after the one with countdown 1 is the switch flit, the first flit at the new width. The switch flit always starts at a word slot whose wire-word count is a multiple of 8, so that returning lanes leave training at a sequence boundary. The transmitter therefore delays the start of the countdown by up to 7 wire flits at x16, 3 at x8 and 1 at x4. One of the 31 headers may carry RETRY in place of its WIDTH_SWITCH, and the count still advances over it. A receiver acts only on a trusted countdown header that it checks before the switch flit reaches its destriper, which holds at every width for countdown 11 or more, and it then knows that the switch flit is the c-th wire flit after that header, where c is its countdown. It counts wire flits, including those that fail their CRC check. At x16 at least eight of the countdown headers are checked before the switch flit reaches the receiver's destriper.
 
 Both ends record the SEQ field of the switch flit, data or null, as the agreed switch sequence number (TX_SWITCH_SEQ at the transmitter, RX_SWITCH_SEQ at the receiver). If the switch flit fails its CRC check, the receiver records the SEQ of the first trusted flit after it. Both ends raise the WIDTH_CHANGE interrupt, the transmitter when the switch flit goes onto the wire and the receiver when its destriper changes to the new width.
 

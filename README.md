@@ -120,7 +120,7 @@ The items below are open in this version. Each has its reason.
 | Training lengths | WAKE counts a fixed 8 whole sequences and TRAIN and RETRAIN count 64, with no register field, and every training counts only while the far ALIGNED mark on lane 0 is 1, starting again when it falls. Each end counts by its own state, so an end woken by the far end's retrain counts 8 while the far end counts 64. A sequence under way when the conditions come true does not count. A receive lane lost after the far end has completed costs one more retrain, which the fall of the far mark starts at once (Juja-DLL Interface Specification, sections 5.5 and 10.1). The wire checks of `retrain_reaches_entry`, `training_sequences` and the wake tests count every training from the arrival of the far mark to within one sequence, because the ports do not show when the mark has crossed lane receive. Before the far end's first flit any far training word on lane 0 with ALIGNED = 0 after one with ALIGNED = 1 starts a retrain, and no legal case of such a word other than a lost far alignment is known. |
 | Health timer during a long far training | An end that completes its training first waits for the far end's first flit while the far end trains on, up to about 56 sequences (about 480 cycles) when it woke against a far retrain. The health timer now starts with that flit, so no HEALTH_TIMEOUT ends the wait, and the wait is limited by TRAIN_TIMEOUT, which in ACTIVE starts a retrain. HEALTH_TIMEOUT takes 0 or 256 to 1,048,575, and 1 to 255 act as 256 (Juja-DLL Interface Specification, section 11.3, and Juja-DLL Design Review, row X1). The unit test `health_held_through_far_retrain` at HEALTH_TIMEOUT 1 fails on the RTL without the change and passes with it, as does `first_flit_wait_in_active` for the limited wait in ACTIVE. The top-level test `test_health_timeout_min_wake_retrain` wakes an end against a far retrain at HEALTH_TIMEOUT 256 and checks one training per direction and exact delivery after it. The wait in ACTIVE now lasts up to TRAIN_TIMEOUT (65,536 cycles at reset) where HEALTH_TIMEOUT (4,096 at reset) ended it before, so an end whose far end never completes its training retrains later than it did. `test_deskew_spread`, in which the far end cannot align, lowers TRAIN_TIMEOUT to 8,192, because end a trains on until its own training timeout. In IDLE_ENTRY the timer still runs until the PHY reports the far lanes down, so a HEALTH_TIMEOUT below that delay of the PHY ends the idle entry in a retrain. A far end that gives up its training in that time and trains again with LIVE = 0 takes the link down at once after a retrain or wake, with or without the health timer (`far_fresh_after_live_training`, and `test_far_down_wait` in the two-end link). |
 | Unit port budgets | The unit runs of `make synth` and `make pnr` give inputs and outputs a delay of 30% of the period, so each side of a unit boundary may use 70% of it, and a path from a flop of one unit to a flop of another may take 140% of the period across the two runs. No run times the assembled block with wires, and `make synth` times it from register to register without wires. Timed with 50% on each side (`make synth SYNTH_BUILD=4-64-4 PORT_BUDGET=0.50 SYNTH_RETIME=1`), 12 of the 18 units at 4-64-4 miss setup at SS: every path from an input to an output of 11 units (worst -575.6 ps in the reorder buffer, from `store.wr_seq` to `stream.valid`), and paths from an input to a flop in five units (worst -190.4 ps in the RX checker). No path from a flop to an output misses. The split of the layout runs is unchanged, because a path through a unit from input to output needs a budget taken from the whole-block timing, which has not been made (Juja-DLL Synthesis and Timing, section 3.1, and Juja-DLL Design Review, row Z8). |
-| APB clock limit | After an APB reset, the crossing can start a new transfer once it sees the core ready and the acknowledge low, and by reading this needs an `apb_clk` period above about 1.5 core periods (about 2.8 ns), or the new transfer could complete on the acknowledge of the abandoned one. The specification states no limit on `apb_clk`, and `apb_reset_in_write` runs at periods of 3 to 11 ns only. |
+| APB clock limit | The Juja-DLL Interface Specification limits `apb_clk` to 100 MHz, the rate at which the APB side is timed in synthesis and layout. After an APB reset the crossing can start a new transfer once it sees the core ready and the acknowledge low, and by reading this needs an `apb_clk` period above about 1.5 core periods (about 2.8 ns), or the new transfer could complete on the acknowledge of the abandoned one. `apb_reset_in_write` runs at periods of 3 to 11 ns only. |
 | Dropped widening | When a widening is dropped by a link-down, a retrain or a grant timeout, its returning lanes are disabled at once, inside a training sequence. No flit is affected, but section 5.5 of the Juja-DLL Interface Specification stops training words only at a sequence boundary. `test_widening_dropped` shows it at the transmit port for a retrain requested at either end, a link-down on far LIVE = 0 words or on a receive framing error, and a grant timeout, where the last training word of a returning lane is word 0 to 6 of its sequence in 31 of 32 drops, and it is an expected failure. |
 | Switch flit unframed | When lane 0 towards an end is down while the far switch flit of a widening passes, that end frames no flit then (Juja-DLL Interface Specification, section 5.4), so it cannot count to the switch flit, and its RX_SWITCH keeps the old value, while section 8.4 records the SEQ of the first trusted flit after the switch flit. The specification does not say which holds when no flit is framed. `test_retrain_far_widen` accepts either value in this case alone and logs which it saw, and the RTL kept the old value each time (for example 171 where the channel model gave 211 at LANES 8). |
 | CONTROL repeats | A drop in the cycle of an IDLE_ACK take lets one more IDLE_ACK out, as for any request handed to the stamp just before a drop, found by reading with no test. An unanswered IDLE_REQ or WIDTH_REQ is repeated RETRY_TIMEOUT + 5 cycles after the previous one on the wire, usually, where section 7.5 of the Juja-DLL Interface Specification repeats it RETRY_TIMEOUT cycles after each stamp. The two-end test `test_control_repeat_spacing` at 16-256-4 measured this at RETRY_TIMEOUT 0, 1, 2 and 4, with the same spacing at 0 as at 1, as the register table requires (6 cycles usually, means 6.04 and 6.00 for IDLE_REQ), and one cycle more for each further count. It checks 0 against 1 and that slope, and not the offset of 5 cycles, which the specification does not state and which has not been traced to the RTL. Reading had suggested that a repeat comes one cycle earlier at 0 than at 1, which the test does not show at the wire. Only a narrowing WIDTH_REQ was measured. Sections 7.5 and 9.1 of the Juja-DLL Interface Specification end the IDLE_ACK repeats in different words (the requester's lanes going quiet, the responder's own lanes going to sleep), and `test_idle_ack_headers` checks the first. |
