@@ -28,23 +28,11 @@ def test_grant_in_flight_retrain(lanes):
     run("grant_in_flight_retrain", lanes)
 
 
-class TrainingCut(Exception):
-    """The run ended on its check of the training stops alone."""
-
-
 # A widening dropped while its returning lanes train, at end a's transmit
-# port. Only the failure of the stop check is expected, and any other
-# failure of the run is reported as such.
-@pytest.mark.xfail(strict=True, raises=TrainingCut,
-                   reason="known issue Dropped widening: returning lanes stop inside a training sequence")
+# port, whose training words must end on a RESEED word
 @pytest.mark.parametrize("drop", ["retrain", "linkdown", "framing", "timeout"])
 def test_widening_dropped(drop):
-    try:
-        run("widening_dropped", 16, JJ_DROP=drop)
-    except link_build.SimulationFailed as failure:
-        if "training of returning lanes stopped" in failure.log.read_text(errors="replace"):
-            raise TrainingCut(str(failure)) from failure
-        raise
+    run("widening_dropped", 16, JJ_DROP=drop)
 
 
 # A retrain from either end while end b's returning lanes train

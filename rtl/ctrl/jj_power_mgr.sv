@@ -686,14 +686,18 @@ module jj_power_mgr
   // Returning lanes of a widening train beside the flits of the active lanes.
 
   logic [LANES-1:0] tx_mask;
+  logic [LANES-1:0] tx_train;
+  logic [LANES-1:0] tx_sequence_train;
+  logic [LANES-1:0] tx_lanes_used;
   logic [LANES-1:0] tx_lanes_next;
   logic [LANES-1:0] rx_lanes_next;
   logic             lanes_off;
 
-  assign tx_mask = LANES'(width_mask(tx_width, LANES));
+  assign tx_mask  = LANES'(width_mask(tx_width, LANES));
+  assign tx_train = training ? tx_mask : tx_returning;
 
   assign lane.tx_width = tx_width;
-  assign lane.tx_train = MAX_LANES'(training ? tx_mask : tx_returning);
+  assign lane.tx_train = MAX_LANES'(tx_train);
   assign lane.tx_live = own_live;
   assign lane.tx_aligned = train.aligned_mark;
   assign lane.tx_depth = own_depth();
@@ -708,11 +712,25 @@ module jj_power_mgr
   always_comb begin
     if (lanes_off || (state == STATE_IDLE_ENTRY && idle_tx_quiet &&
                       (!lane_flits || phase == '0))) begin
-      tx_lanes_next = '0;
+      tx_lanes_used = '0;
     end else begin
-      tx_lanes_next = tx_mask | tx_returning;
+      tx_lanes_used = tx_mask | tx_returning;
     end
   end
+
+  // Lanes training in this sequence
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tx_sequence_train <= '0;
+    end else if (sequence_start) begin
+      tx_sequence_train <= tx_train & phy_tx_lane_en;
+    end
+  end
+
+  // A lane that trains stays enabled to the end of its sequence, so its last
+  // word is the RESEED word, whether a dropped widening, a link-down or a
+  // write of LINK_EN to 0 ends its use
+  assign tx_lanes_next = phase == '0 ? tx_lanes_used : tx_lanes_used | tx_sequence_train;
 
   always_comb begin
     if (lanes_off || (state == STATE_IDLE_ENTRY && idle_rx_quiet)) begin

@@ -153,6 +153,24 @@ module jj_power_mgr_chk
       phy_tx_lane_en
   ));
 
+  // A lane that trains is disabled only at the end of its sequence
+  logic [LANES-1:0] sequence_train;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sequence_train <= '0;
+    end else if (sequence_start) begin
+      sequence_train <= tx_train[LANES-1:0] & phy_tx_lane_en;
+    end
+  end
+
+  training_lane_off_at_boundary :
+  assert property (disable iff (!reset_seen || rst || !armed_q) !$past(
+      rst || sequence_start
+  ) |-> ($past(
+      phy_tx_lane_en & sequence_train
+  ) & ~phy_tx_lane_en) == '0);
+
   // Lane transmit gates a lane clock one cycle behind its enable, so a
   // first flit word on a lane enabled in the cycle before is never clocked
   flits_start_on_running_lanes :

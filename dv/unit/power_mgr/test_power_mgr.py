@@ -1822,6 +1822,36 @@ async def wants_dropped_at_once(dut):
     assert (CTL_WIDTH_GRANT, top) not in bench.stamped[stamps:]
 
 
+class ReturningOff:
+    """Steps the bench while returning lanes of a dropped widening may still
+    train. Their enables must fall together, in the cycle after the strobe of
+    word 0 of a sequence, so that each ends on its RESEED word."""
+
+    def __init__(self, bench, returning):
+        self.bench = bench
+        self.returning = returning
+        self.phase = None
+        self.off = False
+
+    async def step(self):
+        bench = self.bench
+        count = bench.strobes
+        await bench.step()
+        lanes = int(bench.dut.phy_tx_lane_en.value) & self.returning
+        if not self.off and lanes != self.returning:
+            assert lanes == 0, f"returning lanes {lanes:#x} left enabled of {self.returning:#x}"
+            assert self.phase == 0, f"returning lanes disabled after word {self.phase} of a sequence"
+            self.off = True
+        self.phase = count % SEQUENCE_WORDS if bench.strobes != count else None
+
+    async def until_off(self, limit=3 * SEQUENCE_WORDS):
+        for _ in range(limit):
+            if self.off:
+                return
+            await self.step()
+        assert self.off, f"returning lanes still enabled {limit} cycles after the drop"
+
+
 @cocotb.test()
 async def width_retrain_during_widening(dut):
     """A retrain drops a widening whose returning lanes are enabled. Before
@@ -1852,14 +1882,15 @@ async def width_retrain_during_widening(dut):
     bench.force = {"tx_trained": 0, "retrain_req": 1}
     await bench.step()
     bench.force = {"tx_trained": 0, "retrain_req": 0}
+    watch = ReturningOff(bench, returning)
     for _ in range(300):
-        await bench.step()
+        await watch.step()
         assert not (int(dut.req_valid.value) and int(dut.req_type.value) == CTL_WIDTH_REQ), \
             "WIDTH_REQ loaded for a widening dropped before its lanes trained"
         if int(dut.tx_train.value) == lane_mask(top - 1):
             break
     bench.force = {}
-    assert int(dut.phy_tx_lane_en.value) & returning == 0
+    await watch.until_off()
     assert (CTL_WIDTH_REQ, top) not in bench.stamped, f"stamped {bench.stamped}"
     dut.sw_width.value = top - 1
     await retrain_to_active()
@@ -1872,9 +1903,15 @@ async def width_retrain_during_widening(dut):
     await bench.run_until(lambda: int(dut.req_valid.value) == 1 and int(dut.req_type.value) == CTL_WIDTH_REQ,
                           200, "WIDTH_REQ loaded")
     assert int(dut.req_arg.value) == top and bench.trained & returning == returning
-    await pulse(bench, retrain_req=1)
+    watch = ReturningOff(bench, returning)
+    bench.force = {"retrain_req": 1}
+    await watch.step()
+    bench.force = {"retrain_req": 0}
+    await watch.step()
+    bench.force = {}
     assert int(dut.width_busy.value) == 0 and int(dut.tx_train.value) & returning == 0
-    await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == lane_mask(top - 1), 20, "returning disables")
+    await watch.until_off()
+    assert int(dut.phy_tx_lane_en.value) == lane_mask(top - 1)
     bench.stall = False
     loads = 0
     for _ in range(300):
