@@ -1981,6 +1981,294 @@ async def width_reload_at_boundary(dut):
 
 
 # ============================================================================
+# Training lanes at the end of their use
+# ============================================================================
+
+GRANT_TIMEOUT = 300
+
+
+def strobes_before(cycle):
+    """Strobes driven before the bench step of the given cycle. The bench
+    leaves out the strobe of every cycle that is 15 mod 16."""
+    return cycle - 1 - cycle // 16
+
+
+async def run_words(bench, words):
+    end = bench.strobes + words
+    while bench.strobes < end:
+        await bench.step()
+
+
+class TrainingStarts:
+    """Lanes asked to train at each word-0 strobe (tx_train and
+    phy_tx_lane_en in the strobe cycle), by strobe. Every such lane must
+    stay enabled through the strobe of the next word 0."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.lanes = (1 << bench.lanes) - 1
+        self.count = bench.strobes
+        self.held = 0
+        self.held_from = None
+        self.starts = {}
+        self.problems = []
+        bench.watchers.append(self.sample)
+
+    def sample(self):
+        bench = self.bench
+        dut = bench.dut
+        enabled = int(dut.phy_tx_lane_en.value)
+        if self.held & ~enabled:
+            self.problems.append(f"lanes {self.held & ~enabled:#x} asked to train at strobe {self.held_from} "
+                                 f"disabled before the next word 0, cycle {bench.cycle}")
+            self.held &= enabled
+        if bench.strobes != self.count and self.count % SEQUENCE_WORDS == 0:
+            self.held = int(dut.tx_train.value) & enabled & self.lanes
+            self.held_from = self.count
+            self.starts[self.count] = self.held
+        self.count = bench.strobes
+
+
+async def ending_lanes_fall(bench, ending, boundary, driven):
+    """Step until the enables of the ending lanes fall. Return None when they
+    fall together in the cycle after the strobe of the word 0 at boundary,
+    or else what was seen. driven is the strobe driven in the latest step,
+    or None."""
+    dut = bench.dut
+    enabled = int(dut.phy_tx_lane_en.value) & ending
+    if enabled != ending:
+        return f"lanes {ending & ~enabled:#x} already disabled when their training stopped"
+    after = None
+    while enabled == ending and bench.strobes <= boundary + 2 * SEQUENCE_WORDS:
+        count = bench.strobes
+        await bench.step()
+        after = driven
+        driven = count if bench.strobes != count else None
+        enabled = int(dut.phy_tx_lane_en.value) & ending
+    if enabled == ending:
+        return f"lanes {ending:#x} still enabled two sequences after the drop"
+    if after is None:
+        return f"lanes {ending & ~enabled:#x} disabled in a cycle after no strobe"
+    word = after % SEQUENCE_WORDS
+    if enabled:
+        return f"lanes {ending & ~enabled:#x} disabled after the strobe of word {word}, lanes {enabled:#x} kept"
+    if after < boundary:
+        return f"lanes {ending:#x} disabled after the strobe of word {word} of the sequence of the drop"
+    if after > boundary:
+        return f"lanes {ending:#x} disabled after the strobe of word {word}, {after - boundary} strobes late"
+    return None
+
+
+async def drop_round(bench, starts, ending, want, latency, trigger, release, limit):
+    """Raise a cause timed for its drop at word want of a sequence, and check
+    the ending lanes from there. The drop is the first cycle in which the
+    unit no longer asks all of them to train, and its word is that of the
+    next strobe. Return the strobe of the drop, the latency from the cause
+    and the problems seen."""
+    dut = bench.dut
+    cycle = bench.cycle + 1
+    while strobes_before(cycle + latency) % SEQUENCE_WORDS != want:
+        cycle += 1
+    while bench.cycle < cycle - 1:
+        await bench.step()
+
+    trigger()
+    for index in range(limit):
+        count = bench.strobes
+        await bench.step()
+        if index == 0:
+            release()
+        asked = int(dut.tx_train.value) & ending
+        if asked != ending:
+            break
+    else:
+        raise AssertionError(f"lanes {ending:#x} still asked to train {limit} cycles after the cause")
+    drop = count
+    latency = bench.cycle - cycle
+    driven = count if bench.strobes != count else None
+
+    problems = []
+    boundary = -(-drop // SEQUENCE_WORDS) * SEQUENCE_WORDS
+    if asked:
+        problems.append(f"lanes {asked:#x} still asked to train after lanes {ending & ~asked:#x} stopped")
+    started = starts.starts.get(boundary - SEQUENCE_WORDS, 0)
+    if started & ending != ending:
+        problems.append(f"lanes {ending & ~started:#x} not asked to train at the word 0 before the drop")
+    fall = await ending_lanes_fall(bench, ending, boundary, driven)
+    if fall:
+        problems.append(fall)
+    return drop, latency, problems
+
+
+async def drop_sweep(bench, starts, cause, ending, prepare, trigger, release, recover, limit=100):
+    """Drops of one cause at every word of a sequence. Return the failures."""
+    failures = []
+    covered = set()
+    latency = 0
+    for _ in range(2 * SEQUENCE_WORDS):
+        missing = [word for word in range(SEQUENCE_WORDS) if word not in covered]
+        if not missing:
+            break
+        await prepare()
+        drop, latency, problems = await drop_round(bench, starts, ending, missing[0], latency,
+                                                   trigger, release, limit)
+        word = drop % SEQUENCE_WORDS
+        covered.add(word)
+        await recover()
+        problems += starts.problems
+        starts.problems.clear()
+        failures += [f"{cause}, drop at word {word}: {problem}" for problem in problems]
+    if len(covered) < SEQUENCE_WORDS:
+        failures.append(f"{cause}: drops reached only words {sorted(covered)}")
+    bench.dut._log.info("%s: drops at words %s, %d failing", cause, sorted(covered), len(failures))
+    return failures
+
+
+@cocotb.test()
+async def training_lanes_end_on_reseed(dut):
+    """A lane that trains in a sequence stays enabled until the PHY has taken
+    its RESEED word, so its enable falls in the cycle after the strobe of
+    word 0 of the next sequence. The drop is swept over the 8 words of a
+    sequence for a widening ended by a retrain request, a far RETRAIN, far
+    training words, a receive framing error, far LIVE = 0, its grant
+    timeout and LINK_EN = 0, and for LINK_EN = 0 in TRAIN and in RETRAIN.
+    The lanes that carry flits are not checked."""
+    bench = PowerBench(dut, 71)
+    top = bench.lanes.bit_length() - 1
+    base = 1
+    peer = Peer(bench.rng, top)
+    await bench.start(peer, base)
+    await bring_up(bench, base, top, 2)
+    assert strobes_before(bench.cycle + 1) == bench.strobes, "strobe pattern of the bench changed"
+    returning = lane_mask(top) & ~lane_mask(base)
+    all_lanes = lane_mask(top)
+    starts = TrainingStarts(bench)
+    failures = []
+
+    def write(**values):
+        for name, value in values.items():
+            getattr(dut, name).value = value
+
+    def nothing():
+        pass
+
+    async def both_active():
+        await bench.run_until(lambda: bench.state() == ACTIVE and peer.state == "active", 20000,
+                              "ACTIVE at both ends")
+        await bench.run(50)
+
+    async def fresh_training():
+        peer.reset()
+        await both_active()
+
+    async def enable_again():
+        await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 100, "lanes off in DISABLED")
+        peer.reset()
+        dut.link_en.value = 1
+        await both_active()
+
+    # Widening from x2 to the full width, ended before its grant
+    async def widen():
+        assert bench.state() == ACTIVE and int(dut.width_busy.value) == 0
+        assert int(dut.tx_width.value) == base and int(dut.phy_tx_lane_en.value) == lane_mask(base)
+        dut.sw_width.value = top
+        await bench.run_until(lambda: int(dut.tx_train.value) == returning, 50, "returning lanes")
+        await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == lane_mask(top), 20, "returning enables")
+        await run_words(bench, 2 * SEQUENCE_WORDS)
+        assert int(dut.width_busy.value) == 1 and int(dut.tx_train.value) == returning
+
+    def far_retrain():
+        bench.force = {"peer_valid": 1, "peer_hdr": far_flit_header(control_msg(CTL_RETRAIN, 0))}
+        dut.sw_width.value = base
+
+    def far_training():
+        peer.dut_starts_training()
+        dut.sw_width.value = base
+
+    def far_fresh():
+        peer.reset(live=0)
+        dut.sw_width.value = base
+
+    # Causes that end a widening
+    widening = [
+        ("retrain request", lambda: write(retrain_req=1, sw_width=base), lambda: write(retrain_req=0),
+         both_active),
+        ("far RETRAIN", far_retrain, lambda: setattr(bench, "force", {}), both_active),
+        ("far training words", far_training, nothing, both_active),
+        ("receive framing error", lambda: write(rx_framing=1, sw_width=base), lambda: write(rx_framing=0),
+         fresh_training),
+        ("far LIVE = 0", far_fresh, nothing, both_active),
+        ("LINK_EN = 0 in a widening", lambda: write(link_en=0, sw_width=base), nothing, enable_again),
+    ]
+    for cause, trigger, release, recover in widening:
+        failures += await drop_sweep(bench, starts, cause, returning, widen, trigger, release, recover)
+
+    # Grant timeout, timed by the stamp of the first WIDTH_REQ
+    fails = []
+
+    async def widen_unanswered():
+        fails.append(bench.counts["width_fail"])
+        dut.train_timeout.value = GRANT_TIMEOUT
+        bench.stall = True
+        await widen()
+        await bench.run_until(lambda: int(dut.req_valid.value) == 1 and int(dut.req_type.value) == CTL_WIDTH_REQ,
+                              200, "WIDTH_REQ loaded")
+
+    def stamp_request():
+        bench.stall = False
+        bench.ready_delay = 1
+
+    async def abandoned():
+        dut.sw_width.value = base
+        await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == lane_mask(base)
+                              and int(dut.width_busy.value) == 0, 100, "widening abandoned")
+        await bench.run(20)
+        assert bench.counts["width_fail"] == fails[-1] + 1, "grant timeout without one WIDTH_FAIL"
+
+    failures += await drop_sweep(bench, starts, "grant timeout", returning, widen_unanswered, stamp_request,
+                                 nothing, abandoned, limit=GRANT_TIMEOUT + 200)
+    dut.train_timeout.value = 0x10000
+
+    # Every lane of the width trains in TRAIN and RETRAIN
+    async def train_from_disabled():
+        dut.link_en.value = 0
+        await bench.run_until(lambda: bench.state() == DISABLED and int(dut.phy_tx_lane_en.value) == 0, 100,
+                              "lanes off in DISABLED")
+        dut.sw_width.value = top
+        peer.reset()
+        dut.link_en.value = 1
+        await bench.run_until(lambda: int(dut.tx_train.value) == all_lanes
+                              and int(dut.phy_tx_lane_en.value) == all_lanes, 50, "training lanes")
+        await run_words(bench, 2 * SEQUENCE_WORDS)
+        assert bench.state() == TRAIN
+
+    async def retrain_from_active():
+        if not int(dut.link_en.value):
+            peer.reset()
+            dut.link_en.value = 1
+        await both_active()
+        await pulse(bench, retrain_req=1)
+        await bench.run_until(lambda: int(dut.tx_train.value) == all_lanes, 300, "retrain training")
+        await run_words(bench, 2 * SEQUENCE_WORDS)
+        assert bench.state() == RETRAIN
+
+    async def lanes_off():
+        await bench.run_until(lambda: int(dut.phy_tx_lane_en.value) == 0, 100, "lanes off in DISABLED")
+
+    failures += await drop_sweep(bench, starts, "LINK_EN = 0 in TRAIN", all_lanes, train_from_disabled,
+                                 lambda: write(link_en=0), nothing, lanes_off)
+    failures += await drop_sweep(bench, starts, "LINK_EN = 0 in RETRAIN", all_lanes, retrain_from_active,
+                                 lambda: write(link_en=0), nothing, lanes_off)
+
+    # The link still comes up
+    peer.reset()
+    dut.link_en.value = 1
+    await both_active()
+    failures += starts.problems
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+# ============================================================================
 # Low-power idle
 # ============================================================================
 
