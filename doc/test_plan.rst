@@ -125,6 +125,17 @@ Power manager             dv/unit/power_mgr         Bring-up at every width, INI
                                                     1 to 4 leave free, and a far end that trains
                                                     again after its first flit while the end still
                                                     trains, with its ALIGNED mark held or falling
+Power manager lane ends   dv/unit/power_mgr         In training_lanes_end_on_reseed, a lane asked   Written
+                                                    to train at a word-0 strobe stays enabled
+                                                    through the strobe of the next word 0 and is
+                                                    disabled in the cycle after it, with the drop
+                                                    at each word of a sequence. The causes are a
+                                                    widening ended by a retrain request, a far
+                                                    RETRAIN, far training words, a receive framing
+                                                    error, far LIVE = 0, its grant timeout or
+                                                    LINK_EN = 0, and LINK_EN = 0 in TRAIN and in
+                                                    RETRAIN. Lanes that carry flits are not
+                                                    checked
 Registers                 dv/unit/regs              Reset values, every register, status fields,    Written
                                                     interrupts, counters, lane fault bits (W1C, a
                                                     fault wins over a clear), core and APB reset
