@@ -241,7 +241,7 @@ Flits start at a sequence boundary and follow each other without a gap, so a fli
 
 Lane transmit stripes the flit taken with stamp.switch_flit at tx_width_next and keeps that width in its own register until the flits stop. At the same boundary it ends the training of the lanes below the new width, so their scramblers send the switch flit from the seed. The leaving lanes send their scrambler masks until the power manager disables them. The power manager must show the new width on tx_width before the next sequence boundary, 8 word slots after the start of the switch flit, and lane transmit asserts this there.
 
-Before a widening is requested, its returning lanes train beside the flits. Lane transmit marks a lane in tx_trained from the cycle in which the RESEED word of a whole training sequence reaches phy_tx_data, and the mark clears with the lane's enable or training request. The power manager requests the first WIDTH_REQ from the message scheduler only once every returning lane is marked, so the flit that carries it is built after that word.
+Before a widening is requested, its returning lanes train beside the flits. Lane transmit marks a lane in tx_trained from the cycle in which the RESEED word of a whole training sequence reaches phy_tx_data, and the mark clears with the lane's enable or training request. The power manager requests the first WIDTH_REQ from the message scheduler only once every returning lane is marked, so the flit that carries it is built after that word. At each sequence start the power manager registers the enabled lanes that it asks to train, and it keeps them enabled up to the strobe of the next sequence start, so a lane whose widening is dropped, or that trains when LINK_EN is written to 0, is disabled only after the PHY has taken its RESEED word.
 
 A fall of tx_switch_arm before the switch flit clears the count and stamp.switch_flit in the same cycle, so only a header already loaded can still carry WIDTH_SWITCH. The width in force stays the old one, and the flits stop at the next sequence boundary once the retrain or link-down withdraws tx_flits. The power manager keeps every retrain trigger that arises while ctl.countdown is high in a held flag and leaves the state machine in ACTIVE, so the arm falls early only on a link-down or on a retrain that arose before the countdown started. The held retrain takes effect in the cycle after the take of the switch flit, when tx_switch also completes the change. The receive side of an end that starts a retrain keeps rx_switch_arm until a far training word of that retrain reaches lane 0, because the far end may still send a switch flit at the new width before it trains.
 

@@ -475,7 +475,7 @@ A flit is passed to the FEC decoder only when every one of its words on the lane
 5.5 Training sequence
 ---------------------
 
-Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. The start of flits, and the transmit width while no flits run, also change only at a sequence boundary where no flit is partly sent. After a link-down the transmit width and the lane enables change to SW_WIDTH together, at the boundary after the first sequence whose last word slot falls in the link-down, or at once while every transmit lane is disabled (section 10.3). A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler. A lane whose transmitter has just been enabled sends zero in its first one or two word slots, and its scrambler state is undefined until it sends a word with RESEED = 1. A lane therefore carries no flit word from its enable until it has sent a word with RESEED = 1.
+Training words are sent in sequences of 8 word slots that start where the wire-word count is a multiple of 8. The last word of a sequence carries RESEED = 1 and the others carry RESEED = 0. A lane starts or stops sending training words only at a sequence boundary, so the word after a lane's last training word is always scrambled from the seed. A lane that sends training words is disabled only after the RESEED word of its sequence, also when a dropped widening, a link-down or a write of LINK_EN to 0 ends its use, and the words that it sends in DISABLED carry LIVE = 0. The start of flits, and the transmit width while no flits run, also change only at a sequence boundary where no flit is partly sent. After a link-down the transmit width and the lane enables change to SW_WIDTH together, at the boundary after the first sequence whose last word slot falls in the link-down, or at once while every transmit lane is disabled (section 10.3). A lane that carries neither a training word nor a flit word sends its scrambler mask alone and advances its scrambler. A lane whose transmitter has just been enabled sends zero in its first one or two word slots, and its scrambler state is undefined until it sends a word with RESEED = 1. A lane therefore carries no flit word from its enable until it has sent a word with RESEED = 1.
 
 The same training procedure brings the link up (state TRAIN), retrains it (RETRAIN) and leaves idle (WAKE). LIVE is 0 in TRAIN and 1 in RETRAIN and WAKE. The procedure runs as follows:
 

@@ -698,7 +698,9 @@ module jj_power_mgr
 
   assign lane.tx_width = tx_width;
   assign lane.tx_train = MAX_LANES'(tx_train);
-  assign lane.tx_live = own_live;
+  // Training words held into DISABLED carry LIVE = 0, because the write of
+  // LINK_EN has discarded the link-layer state
+  assign lane.tx_live = own_live && state != STATE_DISABLED;
   assign lane.tx_aligned = train.aligned_mark;
   assign lane.tx_depth = own_depth();
   assign lane.tx_flits = flits_request;

@@ -145,6 +145,21 @@ module jj_lane_tx_chk
       width
   ) & phy_tx_lane_en & ~clock_on) == '0);
 
+  // Every training word built is taken by the PHY, so a lane leaves its
+  // training only after the RESEED word is on the wire
+  logic [LANES-1:0] training_word_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      training_word_q <= '0;
+    end else if (phy_tx_strobe) begin
+      training_word_q <= train & phy_tx_lane_en;
+    end
+  end
+
+  training_word_taken :
+  assert property (phy_tx_strobe |-> (training_word_q & ~phy_tx_lane_en) == '0);
+
   // The gate closes only after the edge that clears the output word
   for (genvar lane = 0; lane < LANES; lane++) begin : g_gate
     lane_gate_closed_on_zero :

@@ -131,6 +131,7 @@ class Harness:
         self.armed_before = 0
         self.extra = 0
         self.lane_en = 0
+        self.sequence_train = 0
         self.depth = 256
         self.live = 0
         self.aligned = 0
@@ -204,11 +205,16 @@ class Harness:
         presented = self.strobe_before
         held = self.held_before
 
-        # Lane enables move only in the cycle after a strobe
+        # Lane enables move only in the cycle after a strobe, and a lane that
+        # starts to train at a sequence boundary keeps its enable to the end
+        # of that sequence, as the power manager keeps it
         if in_reset:
             self.lane_en = 0
+            self.sequence_train = 0
         elif self.strobe_before:
-            self.lane_en = self.lanes_wanted()
+            if (self.wcount - 1) % lm.TS_SEQ_WORDS == 0:
+                self.sequence_train = held
+            self.lane_en = self.lanes_wanted() | self.sequence_train
         strobe = next(self.strobe)
         self.strobe_before = strobe
 

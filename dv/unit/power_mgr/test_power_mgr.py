@@ -2002,7 +2002,8 @@ async def run_words(bench, words):
 class TrainingStarts:
     """Lanes asked to train at each word-0 strobe (tx_train and
     phy_tx_lane_en in the strobe cycle), by strobe. Every such lane must
-    stay enabled through the strobe of the next word 0."""
+    stay enabled through the strobe of the next word 0, and its words
+    carry LIVE = 0 in DISABLED."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -2018,6 +2019,8 @@ class TrainingStarts:
         bench = self.bench
         dut = bench.dut
         enabled = int(dut.phy_tx_lane_en.value)
+        if enabled and bench.state() == DISABLED and int(dut.tx_live.value):
+            self.problems.append(f"training words with LIVE = 1 in DISABLED, cycle {bench.cycle}")
         if self.held & ~enabled:
             self.problems.append(f"lanes {self.held & ~enabled:#x} asked to train at strobe {self.held_from} "
                                  f"disabled before the next word 0, cycle {bench.cycle}")
