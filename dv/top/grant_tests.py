@@ -2,12 +2,13 @@
 # grant_tests.py : Width grants that arrive stale, meet a retrain or never come
 # ============================================================================
 
+import bisect
 import os
 
 import cocotb
 
 from countdown_retrain_tests import presented_header
-from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE, WORD_MASK, training_fields
+from jj_channel import CODE_OF_WIDTH, UNCORRECTABLE, WORD_MASK, split_lanes, training_fields
 from jj_link_model import COUNTDOWN_START, ExpectedBeat, decode_msg
 from link_env import INT_ERRORS, INT_LINK_UP, STATE_ACTIVE, STATE_NAMES, Watchdog
 from link_power import (CMD_RETRAIN_REQ, INT_LINK_DOWN, INT_RETRAIN, INT_WIDTH_CHANGE, INT_WIDTH_FAIL, PowerEnv,
@@ -45,8 +46,8 @@ def option(name, default):
 
 class Gate:
     """Strobe of one end, held low on request, from the word slot that
-    presents a chosen header, for a window of cycles or for a few strobe
-    cycles."""
+    presents a chosen header or a chosen word of a training sequence on
+    lane 0, for a window of cycles or for a few strobe cycles."""
 
     def __init__(self, env, name):
         self.tap = env.directions[name].tap
@@ -54,6 +55,7 @@ class Gate:
         self.held = False
         self.boundary = False
         self.kind = None
+        self.position = None
         self.fired = None
         self.pause = 0
         self.window = None
@@ -65,6 +67,10 @@ class Gate:
 
     def hold_at_boundary(self):
         self.boundary = True
+
+    def hold_at_word(self, position):
+        self.position = position
+        self.fired = None
 
     def release(self):
         self.held = False
@@ -80,6 +86,14 @@ class Gate:
             return True
         if self.boundary and self.tap.word_index == 0:
             self.fired = {"cycle": cycle, "index": self.tap.count}
+            self.held = True
+            return True
+        if self.position is not None:
+            fields = training_fields(int(self.data.value) & WORD_MASK)
+            if fields is None or fields["wcount"] % SEQUENCE_WORDS != self.position:
+                return False
+            self.fired = {"cycle": cycle, "index": self.tap.count, "wcount": fields["wcount"]}
+            self.position = None
             self.held = True
             return True
         if self.kind is None:
@@ -587,12 +601,12 @@ FAIL_TIMEOUT   = 800
 START_LIMIT    = 2000
 DROP_DELAY     = 64
 DROP_EVENTS    = {"retrain": INT_RETRAIN, "linkdown": INT_LINK_DOWN, "framing": INT_LINK_DOWN,
-                  "timeout": INT_WIDTH_FAIL}
+                  "disable": INT_LINK_DOWN, "timeout": INT_WIDTH_FAIL}
 
 
 class TrainingRuns:
-    """Runs of training words on the returning lanes of end a, taken at its
-    PHY transmit port in the strobe cycles.
+    """Runs of training words on chosen lanes of end a, taken at its PHY
+    transmit port in the strobe cycles.
 
     A run starts at a word with WCOUNT a multiple of 8 and ends at the word
     with RESEED = 1, whether the lane is then disabled or carries other
@@ -608,6 +622,8 @@ class TrainingRuns:
         self.label = None
         self.falls = {lane: [] for lane in lanes}
         self.irq_rises = []
+        self.irq_words = {}
+        self.strobe_cycles = []
         self.enables = 0
         self.irq = 0
         env.directions["a"].watchers.append(self._strobe)
@@ -623,9 +639,11 @@ class TrainingRuns:
         irq = int(end.sig["irq"].value)
         if irq and not self.irq:
             self.irq_rises.append(cycle)
+            self.irq_words[cycle] = training_fields(int(end.sig["phy_tx_data"].value) & WORD_MASK)
         self.irq = irq
 
     def _strobe(self, cycle, words, lane_en):
+        self.strobe_cycles.append(cycle)
         for lane in self.lanes:
             enabled = lane_en >> lane & 1
             fields = training_fields(words[lane]) if enabled else None
@@ -654,6 +672,10 @@ class TrainingRuns:
 
     def drop_after(self, cycle):
         return next((rise for rise in self.irq_rises if rise >= cycle), None)
+
+    def strobes_between(self, first, last):
+        """Strobe cycles after first, up to and including last."""
+        return bisect.bisect_right(self.strobe_cycles, last) - bisect.bisect_right(self.strobe_cycles, first)
 
     def cut(self, stop):
         return stop["wcount"] % SEQUENCE_WORDS != SEQUENCE_WORDS - 1
@@ -719,7 +741,7 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
     feeder = Feeder(env)
     since = env.cycle
     runs.label = f"{way} round {number}"
-    downs = await a.read("LINK_DOWNS")
+    downs = {name: await env.ends[name].read("LINK_DOWNS") for name in "ab"}
     await env.set_ctrl("a", width=new)
     while runs.last[old] is None:
         if env.cycle - since > START_LIMIT:
@@ -734,7 +756,7 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
         await env.ends[requester].write("CMD", CMD_RETRAIN_REQ)
         await env.set_ctrl("a", width=old)
         detail = f"RETRAIN_REQ at end {requester}"
-    elif way in ("linkdown", "framing"):
+    elif way in ("linkdown", "framing", "disable"):
         # Releases finish before the link-down, so the credit ledger stays
         # exact. SW_WIDTH goes back first, so that the training after the
         # link-down has no place for the returning lanes.
@@ -755,6 +777,10 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
             fault.arm()
             env.offer("b", 2, length=PACKET_SLOTS)
             detail = "descriptor fault in a data flit of end b"
+        elif way == "disable":
+            await a.write("CTRL", 0)
+            await a.write("CTRL", env.ctrl["a"])
+            detail = "LINK_EN pulse of end a"
     start = env.cycle
     while not runs.drop_after(since):
         if env.cycle - start > DROP_LIMIT:
@@ -774,13 +800,13 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
 
     status = await env.interrupts("a")
     trainings = [(run["cycle"], run["live"]) for run in tap.trainings if run["cycle"] >= since]
-    rise = await a.read("LINK_DOWNS") - downs
+    rises = {name: await env.ends[name].read("LINK_DOWNS") - downs[name] for name in "ab"}
     stops = [stop for stop in runs.stops if stop["label"] == runs.label]
     falls = sorted({runs.fall_after(stop["lane"], stop["cycle"]) or 0 for stop in stops})
     env.dut._log.info("%s: returning lanes training from cycle %d, %s, irq of end a at cycle %d, INT_STATUS "
-                      "%#06x, link-downs %d, trainings of end a (cycle, LIVE) %s, stops at words %s, lanes "
+                      "%#06x, link-downs %s, trainings of end a (cycle, LIVE) %s, stops at words %s, lanes "
                       "disabled from cycles %s", runs.label, trained,
-                      detail or f"TRAIN_TIMEOUT {FAIL_TIMEOUT + number}", drop, status, rise, trainings,
+                      detail or f"TRAIN_TIMEOUT {FAIL_TIMEOUT + number}", drop, status, rises, trainings,
                       sorted({stop["wcount"] % SEQUENCE_WORDS for stop in stops}), falls)
     expected = DROP_EVENTS[way]
     if way == "framing":
@@ -789,6 +815,10 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
             env.errors.append(f"{runs.label}: the faulty flit of end b was never sent")
     if status & expected != expected:
         env.errors.append(f"{runs.label}: INT_STATUS of end a {status:#06x}, bit {expected:#06x} expected")
+
+    # LINK_EN = 0 in ACTIVE is a link-down, and the far end meets LIVE = 0
+    if way == "disable" and rises != {"a": 1, "b": 1}:
+        env.errors.append(f"{runs.label}: LINK_DOWNS rose by {rises}, one at each end expected")
     missing = [lane for lane in runs.lanes if not any(stop["lane"] == lane for stop in stops)]
     if missing:
         env.errors.append(f"{runs.label}: no stop of training seen on lanes {missing}")
@@ -799,13 +829,16 @@ async def drop_widening(env, runs, way, number, old, new, fault=None):
 async def widening_dropped(dut):
     """A widening of end a dropped while its returning lanes train, by a
     retrain, a link-down or a grant timeout (JJ_DROP retrain, linkdown,
-    framing or timeout), over JJ_ROUNDS rounds at spread drop times.
+    framing, disable or timeout), over JJ_ROUNDS rounds at spread drop
+    times.
 
     End b's PHY never locks the returning lanes, so b never grants. The
     retrain comes from RETRAIN_REQ at a or b in turn, the link-down from a
     LINK_EN pulse of b while a's PHY keeps lock, so that a meets b's
-    training words with LIVE = 0, or from a receive framing error in a
-    flit of b, and the timeout from a short TRAIN_TIMEOUT. Every returning
+    training words with LIVE = 0, from a receive framing error in a flit
+    of b, or from a LINK_EN pulse of a itself, after which b meets a's
+    training words with LIVE = 0. A pulse of a must count one link-down at
+    each end. The timeout comes from a short TRAIN_TIMEOUT. Every returning
     lane must stop its training words at a word with RESEED = 1, whether
     phy_tx_lane_en falls or other words follow, and start them at a
     sequence boundary (section 5.5). A final widening without the hold
@@ -873,6 +906,239 @@ async def widening_dropped(dut):
     if len(cut) > 16:
         problems.append(f"{len(cut) - 16} more stops inside a sequence")
     assert not problems, "training of returning lanes stopped inside a sequence:\n" + "\n".join(problems)
+
+
+# ============================================================================
+# LINK_EN written to 0 while end a trains
+# ============================================================================
+
+# RETRAIN rounds held at each word of a sequence in turn, then rounds with
+# the strobe running. Two held rounds go on with a TRAIN round, held at the
+# word given here.
+HELD_WORDS    = tuple(range(SEQUENCE_WORDS))
+TRAIN_ROUNDS  = {3: 5, 6: 2}
+FREE_ROUNDS   = 4
+ROUND_PACKETS = 12
+SPREAD        = 3 * SEQUENCE_WORDS
+TRAIN_WAIT    = 2000
+FALL_LIMIT    = 200
+
+# INT_STATUS and irq are both registered, so a write made with the strobe
+# running took effect up to this many cycles before irq rose
+IRQ_LAG       = 3
+
+
+def lane_list(lanes):
+    if lanes == list(range(lanes[0], lanes[-1] + 1)) and len(lanes) > 2:
+        return f"{lanes[0]} to {lanes[-1]}"
+    return ", ".join(str(lane) for lane in lanes)
+
+
+async def wait_training(env, runs, since, live, limit=TRAIN_WAIT):
+    """A training of end a with the given LIVE, begun since cycle since,
+    with every lane of the width sending training words."""
+    tap = env.directions["a"].tap
+    start = env.cycle
+    while True:
+        run = tap.trainings[-1] if tap.trainings else None
+        if run is not None and run["cycle"] >= since and run["live"] == live and run["end"] is None \
+                and all(runs.last[lane] is not None for lane in runs.lanes):
+            return run
+        if env.cycle - start > limit:
+            raise Watchdog(f"{runs.label}: end a not training on lanes {runs.lanes[0]} to {runs.lanes[-1]} with "
+                           f"LIVE = {live} within {limit} cycles, trainings {tap.trainings[-2:]}")
+        await env.cycles(1)
+
+
+async def disable_in_training_round(env, runs, gate, state, position):
+    """LINK_EN = 0 at end a while every lane of its width trains, with a's
+    strobe held from the slot that presents word position of a sequence
+    until the write has taken effect, or with the strobe running when
+    position is None. LINK_EN goes back to 1 once the lanes are off."""
+    a = env.ends["a"]
+    label = runs.label
+    findings = []
+    held = None
+
+    # Hold at the chosen word, every lane presenting it
+    if position is not None:
+        gate.hold_at_word(position)
+        start = env.cycle
+        while not gate.held:
+            if env.cycle - start > START_LIMIT:
+                raise Watchdog(f"{label}: word {position} of a training sequence not presented within "
+                               f"{START_LIMIT} cycles")
+            await env.cycles(1)
+        held = gate.fired
+        words = split_lanes(int(a.sig["phy_tx_data"].value), env.lanes)
+        enables = int(a.sig["phy_tx_lane_en"].value)
+        for lane in runs.lanes:
+            fields = training_fields(words[lane])
+            if not enables >> lane & 1 or fields is None or fields["wcount"] != held["wcount"]:
+                findings.append(f"{label}: lane {lane} at the hold with phy_tx_lane_en {enables:#x} presents "
+                                f"{fields}, a training word with WCOUNT {held['wcount']} expected")
+
+    # Write, and with the strobe held its effect in LINK_STATUS
+    seen = await a.state()
+    if STATE_NAMES[seen] != state:
+        findings.append(f"{label}: end a in {STATE_NAMES[seen]} before the write, {state} expected")
+    written = env.cycle
+    await a.write("CTRL", 0)
+    if held is not None:
+        seen = await a.state()
+        if seen != 0:
+            findings.append(f"{label}: end a in {STATE_NAMES[seen]} after the write with the strobe held, "
+                            f"DISABLED expected")
+        gate.release()
+    released = env.cycle
+
+    # Lanes off, and the next strobe records each stop
+    mask = lane_mask(len(runs.lanes))
+    while int(a.sig["phy_tx_lane_en"].value) & mask:
+        if env.cycle - released > FALL_LIMIT:
+            findings.append(f"{label}: phy_tx_lane_en {int(a.sig['phy_tx_lane_en'].value):#x} {FALL_LIMIT} "
+                            f"cycles after the write")
+            break
+        await env.cycles(1)
+    await env.cycles(4)
+
+    # Every lane ends at the RESEED word of the sequence under way
+    rise = runs.drop_after(written)
+    stops = [stop for stop in runs.stops if stop["label"] == label]
+    if held is not None:
+        last = held["wcount"] | (SEQUENCE_WORDS - 1)
+        expected = f"the sequence held at word {position} ends at WCOUNT {last}"
+    else:
+        expected = f"the irq of end a rose at cycle {rise} and the sequence under way then ends at a RESEED word"
+    wrong = {}
+    for lane in runs.lanes:
+        mine = [stop for stop in stops if stop["lane"] == lane]
+        if len(mine) != 1 or mine[0]["how"] != "disabled":
+            findings.append(f"{label}: lane {lane} training stops {[runs.describe(stop) for stop in mine]}, "
+                            f"one ended by phy_tx_lane_en falling expected")
+            continue
+        stop = mine[0]
+        if held is not None:
+            late = stop["wcount"] != last
+        else:
+            late = rise is None or runs.cut(stop) or stop["cycle"] < rise - IRQ_LAG \
+                or runs.strobes_between(rise, stop["cycle"]) > SEQUENCE_WORDS
+        if late:
+            wrong.setdefault((stop["cycle"], stop["wcount"], stop["reseed"], stop["seen"]), []).append(lane)
+    for (cycle, wcount, reseed, seen), lanes in wrong.items():
+        findings.append(f"{label}: lanes {lane_list(lanes)} last training word at cycle {cycle} with WCOUNT "
+                        f"{wcount} (word {wcount % SEQUENCE_WORDS} of 0 to 7, RESEED {reseed}), then disabled at "
+                        f"cycle {seen}, where {expected}")
+    if state == "RETRAIN" and held is not None and (rise is None or not held["cycle"] <= rise <= released):
+        findings.append(f"{label}: irq of end a at cycle {rise}, LINK_DOWN within the hold from cycle "
+                        f"{held['cycle']} to {released} expected")
+
+    # Word presented when the write took effect
+    if held is not None:
+        word = position
+    else:
+        fields = runs.irq_words.get(rise)
+        word = fields["wcount"] % SEQUENCE_WORDS if fields else None
+    env.dut._log.info("%s: %s, write from cycle %d, irq at %s, word %s of the sequence presented, last training "
+                      "words %s, lanes off from cycles %s", label,
+                      f"strobe held from cycle {held['cycle']} to {released}" if held else "strobe running",
+                      written, rise, word, sorted({stop["wcount"] for stop in stops}),
+                      sorted({runs.fall_after(stop["lane"], stop["cycle"]) or 0 for stop in stops}))
+    back = env.cycle
+    await a.write("CTRL", env.ctrl["a"])
+    return findings, word, back
+
+
+@cocotb.test(timeout_time=200000, timeout_unit="us")
+async def disable_in_training(dut):
+    """LINK_EN of end a written to 0 while every lane of its width sends
+    training words, in RETRAIN and in TRAIN.
+
+    In each RETRAIN round end a retrains on RETRAIN_REQ, and a spread number
+    of cycles into the training a's strobe is held from the slot that
+    presents word 0 to 7 of a sequence, in turn, until the write has taken
+    effect and LINK_STATUS reads DISABLED. Two of these rounds go on with a
+    round in the TRAIN that follows the link-down, held in the same way,
+    and the last rounds write with the strobe running. Every lane must end
+    its training at the RESEED word of the sequence under way, with
+    phy_tx_lane_en low from the next word slot (section 5.5). A RETRAIN
+    round must raise LINK_DOWN at end a and count one link-down at each
+    end, a TRAIN round none at end a (section 10.3). Both ends must then
+    reach ACTIVE with every training ending at a RESEED word, and the
+    packets offered between the rounds must arrive once and in order.
+    """
+    env = PowerEnv(dut, beat_mode="packet", release_delay=(0, 8))
+    await power_link_up(env)
+    runs = TrainingRuns(env, range(env.lanes))
+    gate = Gate(env, "a")
+    a = env.ends["a"]
+    for name in "ab":
+        await env.ends[name].write("TRAIN_TIMEOUT", TRAIN_LIMIT)
+    await a.write("INT_ENABLE", INT_LINK_DOWN)
+    findings, reached = [], []
+
+    for number, position in enumerate(list(HELD_WORDS) + [None] * FREE_ROUNDS):
+        # Releases finish before the link-down, so the credit ledger stays
+        # exact
+        env.offer("a", ROUND_PACKETS)
+        env.offer("b", ROUND_PACKETS)
+        await env.drain()
+        await env.cycles(100)
+        await env.clear_interrupts()
+        downs = {name: await env.ends[name].read("LINK_DOWNS") for name in "ab"}
+
+        # RETRAIN round
+        since = env.cycle
+        await a.write("CMD", CMD_RETRAIN_REQ)
+        runs.label = f"RETRAIN round {number}"
+        await wait_training(env, runs, since, 1)
+        await env.cycles(env.rng.randrange(SPREAD))
+        found, word, back = await disable_in_training_round(env, runs, gate, "RETRAIN", position)
+        findings += found
+        reached.append((runs.label, word))
+        status = await env.interrupts("a")
+        if not status & INT_LINK_DOWN:
+            findings.append(f"{runs.label}: INT_STATUS of end a {status:#06x}, LINK_DOWN expected")
+
+        # TRAIN round after that link-down
+        if number in TRAIN_ROUNDS:
+            runs.label = f"TRAIN round after round {number}"
+            await wait_training(env, runs, back, 0)
+            await env.cycles(env.rng.randrange(SPREAD))
+            await env.clear_interrupts()
+            before = await a.read("LINK_DOWNS")
+            found, word, _ = await disable_in_training_round(env, runs, gate, "TRAIN", TRAIN_ROUNDS[number])
+            findings += found
+            reached.append((runs.label, word))
+            status = await env.interrupts("a")
+            counted = await a.read("LINK_DOWNS") - before
+            if status & INT_LINK_DOWN or counted:
+                findings.append(f"{runs.label}: INT_STATUS of end a {status:#06x} and LINK_DOWNS up by {counted}, "
+                                f"no link-down expected in TRAIN")
+
+        # Both ends back, one link-down at each
+        runs.label = f"training after round {number}"
+        await env.wait_states((STATE_ACTIVE,), limit=RELINK_LIMIT)
+        rises = {name: await env.ends[name].read("LINK_DOWNS") - downs[name] for name in "ab"}
+        if rises != {"a": 1, "b": 1}:
+            findings.append(f"round {number}: LINK_DOWNS rose by {rises}, one at each end expected")
+        env.check()
+
+    env.offer("a", ROUND_PACKETS)
+    env.offer("b", ROUND_PACKETS)
+    await env.drain(limit=60000, quiet=4000)
+    await env.settle()
+    await env.wait_quiet()
+    await env.check_credits_quiescent()
+    env.finish()
+
+    cut = [stop for stop in runs.stops if runs.cut(stop)]
+    dut._log.info("words presented at the write: %s", ", ".join(f"{label} {word}" for label, word in reached))
+    dut._log.info("%d stops of training on lanes 0 to %d, %d inside a sequence", len(runs.stops), env.lanes - 1,
+                  len(cut))
+    assert not runs.errors, "training words out of order:\n" + "\n".join(runs.errors[:10])
+    findings += [runs.describe(stop) for stop in cut if not stop["label"].startswith(("RETRAIN", "TRAIN"))][:8]
+    assert not findings, "\n".join(findings[:40])
 
 
 # ============================================================================

@@ -30,9 +30,16 @@ def test_grant_in_flight_retrain(lanes):
 
 # A widening dropped while its returning lanes train, at end a's transmit
 # port, whose training words must end on a RESEED word
-@pytest.mark.parametrize("drop", ["retrain", "linkdown", "framing", "timeout"])
+@pytest.mark.parametrize("drop", ["retrain", "linkdown", "framing", "disable", "timeout"])
 def test_widening_dropped(drop):
     run("widening_dropped", 16, JJ_DROP=drop)
+
+
+# LINK_EN of end a written to 0 while every lane of its width trains, at
+# each word of a sequence, at end a's transmit port
+@pytest.mark.parametrize("lanes", [16, 8])
+def test_disable_in_training(lanes):
+    run("disable_in_training", lanes)
 
 
 # A retrain from either end while end b's returning lanes train
