@@ -387,14 +387,28 @@ widening_dropped           A widening of end a from x8 to x16, with the returnin
                            while they train, in 8 rounds at spread times: by
                            RETRAIN_REQ at end a or end b, by a link-down on a LINK_EN
                            pulse of end b with a's PHY keeping lock (far LIVE = 0), by
-                           a link-down on a receive framing error, and by WIDTH_FAIL
-                           at a short TRAIN_TIMEOUT. At a's PHY transmit port every
-                           run of training words on lanes 8 to 15 must start at a
-                           WCOUNT multiple of 8 and end at its RESEED word, then a
+                           a link-down on a receive framing error, by a LINK_EN pulse
+                           of end a with one link-down counted at each end, and by
+                           WIDTH_FAIL at a short TRAIN_TIMEOUT. At a's PHY transmit
+                           port every run of training words on lanes 8 to 15 must start
+                           at a WCOUNT multiple of 8 and end at its RESEED word, then a
                            completed widening checks the same at the switch flit.
-                           Delivery, credits, and for the retrain and the timeout
-                           exact counters. An expected failure (README, Dropped
-                           widening)
+                           Delivery, credits, and for the retrain and the timeout exact
+                           counters.
+disable_in_training        LINK_EN of end a is written to 0 while every lane of its      Written
+                           width sends training words. In 8 RETRAIN rounds a's strobe
+                           is held from the slot that presents word 0 to 7 of a
+                           sequence, in turn, until LINK_STATUS reads DISABLED. Two of
+                           them go on with a round held in the same way in the TRAIN
+                           after the link-down, and 4 more rounds write with the strobe
+                           running. At a's PHY transmit port every lane must end its
+                           training at the RESEED word of the sequence under way, with
+                           phy_tx_lane_en low from the next word slot. With the strobe
+                           running that RESEED word must lie from 3 cycles before the
+                           LINK_DOWN irq to 8 word slots after it. LINK_DOWN and one
+                           link-down at each end for a RETRAIN round, none at end a in
+                           TRAIN, both ends back in ACTIVE with every training ending
+                           at a RESEED word, delivery and credits. At LANES 16 and 8.
 retrain_far_widen          End b widens from half or a quarter of LANES to the full      Written
                            width under traffic both ways, and a retrain starts 0 to 24
                            cycles after the enable of its returning lanes, its first
