@@ -1044,9 +1044,8 @@ async def disable_in_training_round(env, runs, gate, state, position):
                       f"strobe held from cycle {held['cycle']} to {released}" if held else "strobe running",
                       written, rise, word, sorted({stop["wcount"] for stop in stops}),
                       sorted({runs.fall_after(stop["lane"], stop["cycle"]) or 0 for stop in stops}))
-    back = env.cycle
     await a.write("CTRL", env.ctrl["a"])
-    return findings, word, back
+    return findings, word, written
 
 
 @cocotb.test(timeout_time=200000, timeout_unit="us")
@@ -1093,7 +1092,7 @@ async def disable_in_training(dut):
         runs.label = f"RETRAIN round {number}"
         await wait_training(env, runs, since, 1)
         await env.cycles(env.rng.randrange(SPREAD))
-        found, word, back = await disable_in_training_round(env, runs, gate, "RETRAIN", position)
+        found, word, written = await disable_in_training_round(env, runs, gate, "RETRAIN", position)
         findings += found
         reached.append((runs.label, word))
         status = await env.interrupts("a")
@@ -1103,7 +1102,9 @@ async def disable_in_training(dut):
         # TRAIN round after that link-down
         if number in TRAIN_ROUNDS:
             runs.label = f"TRAIN round after round {number}"
-            await wait_training(env, runs, back, 0)
+            # Training words held into DISABLED already carry LIVE = 0, so
+            # the channel may count the TRAIN as a run begun there
+            await wait_training(env, runs, written, 0)
             await env.cycles(env.rng.randrange(SPREAD))
             await env.clear_interrupts()
             before = await a.read("LINK_DOWNS")

@@ -14,6 +14,7 @@ module m167_miter
     input logic                 tx_flits,
     input logic                 tx_switch_arm,
     input logic                 lanes_on,
+    input logic                 lanes_held,
     input logic [          2:0] clean_width,
     input logic [          2:0] mutant_width,
     input logic [          2:0] clean_width_next,
@@ -66,12 +67,15 @@ module m167_miter
   // Comparison
   // ==========================================================================
   // Inside the window lane transmit, the only reader of the transmit width,
-  // has every lane disabled, trains none and sends no flit (task lane).
+  // has every lane disabled, trains none and sends no flit (task lane). No
+  // lane is held for the end of a training sequence either, which the
+  // induction needs to keep the lanes off.
 
   always_comb begin
     if (started && open) begin
       assert (state == DISABLED);
       assert (!lanes_on && tx_train == '0 && !tx_flits && !tx_switch_arm);
+      assert (!lanes_held);
     end
     if (started && !open) begin
       assert (clean_width == mutant_width);
@@ -96,6 +100,7 @@ bind power_mgr_pair m167_miter u_miter (
     .tx_flits         (u_clean.tx_flits),
     .tx_switch_arm    (u_clean.tx_switch_arm),
     .lanes_on         (u_clean.phy_tx_lane_en != '0),
+    .lanes_held       (u_clean.u_power_mgr.tx_sequence_train != '0),
     .clean_width      (u_clean.tx_width),
     .mutant_width     (u_mutant.tx_width),
     .clean_width_next (u_clean.tx_width_next),
