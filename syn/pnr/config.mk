@@ -78,6 +78,14 @@ export MACRO_PLACEMENT_TCL = $(JJ_ROOT)/syn/pnr/macros.tcl
 export PRE_CTS_TCL          = $(JJ_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JJ_ROOT)/syn/pnr/repair.tcl
 
+# In a reorder half the clock tree reaches the macro clock pins through a
+# chain of delay buffers, and detailed routing took 10 ps more from the
+# hold slack of the macro write data than global routing had estimated, so
+# the hold repair of a half aims 20 ps above zero
+ifneq ($(filter jj_reorder_half_even jj_reorder_half_odd,$(UNIT)),)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # The reset synchronizer and the clock gate are a few cells, and a core
 # sized from their area is narrower than one pitch of the M5 and M6 straps.
 # The FEC decoder has more pins (4,110) than the edge of a core at 45%
