@@ -76,14 +76,15 @@ export MACRO_PLACEMENT_TCL = $(JJ_ROOT)/syn/pnr/macros.tcl
 
 # Hold repair on every macro data pin fed by a port (syn/pnr/repair.tcl)
 export PRE_CTS_TCL          = $(JJ_ROOT)/syn/pnr/repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(JJ_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JJ_ROOT)/syn/pnr/route_repair.tcl
 
-# In a reorder half the clock tree reaches the macro clock pins through a
-# chain of delay buffers, and detailed routing took 10 ps more from the
-# hold slack of the macro write data than global routing had estimated, so
-# the hold repair of a half aims 20 ps above zero
+# In a reorder half detailed routing took 10 ps from the hold slack of the
+# macro write data that the repair after global routing had left at zero,
+# so that repair aims 15 ps above zero. The same margin in the repair after
+# the clock tree doubles the hold buffers, and placement cannot legalize
+# them all.
 ifneq ($(filter jj_reorder_half_even jj_reorder_half_odd,$(UNIT)),)
-export HOLD_SLACK_MARGIN = 20
+export JJ_ROUTE_HOLD_MARGIN = 15
 endif
 
 # The reset synchronizer and the clock gate are a few cells, and a core
