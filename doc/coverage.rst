@@ -127,7 +127,7 @@ The differences go both ways and are within the spread of the shared machine, so
 3 Code coverage results
 =======================
 
-The figures below were measured by ``make coverage COVERAGE_RUNS=test`` on commit ce525ee, whose RTL is that of this version, from the runs of ``JJ_COVERAGE=1 make test JOBS=3`` in a build folder of its own (283 coverage files, 295 tests passed and the 4 expected failures of ``test_widening_dropped``). The tables of this section and of sections 4 and 5 are those that ``scripts/coverage.py`` wrote for that run.
+The figures below were measured by ``make coverage COVERAGE_RUNS=test`` on commit 744903b, whose RTL is that of this version, from the runs of ``JJ_COVERAGE=1 make test JOBS=3`` in a build folder of its own (286 coverage files, 302 tests, all passed). The tables of this section and of sections 4 and 5 are those that ``scripts/coverage.py`` wrote for that run.
 
 ======================  ============  ======  ============  ========
 Unit                    Lines hit     Line %  Branches hit  Branch %
@@ -142,14 +142,14 @@ Lane receive            112 of 112    100.0   84 of 86      97.7
 FEC decoder             32 of 32      100.0   14 of 14      100.0
 RX checker              68 of 68      100.0   39 of 40      97.5
 Reorder buffer          160 of 160    100.0   96 of 96      100.0
-Power and link manager  237 of 241    98.3    203 of 206    98.5
+Power and link manager  243 of 244    99.6    207 of 210    98.6
 Registers and counters  83 of 83      100.0   123 of 124    99.2
 Top level               18 of 18      100.0   4 of 4        100.0
 Common                  127 of 129    98.4    24 of 24      100.0
-Whole design            1321 of 1327  99.5    795 of 802    99.1
+Whole design            1327 of 1330  99.8    799 of 806    99.1
 ======================  ============  ======  ============  ========
 
-Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 13 uncovered items, 3 are unreachable by design and 10 are reachable. The figures count every item, waived or not. The lowest units are the power and link manager at 98.3 % of lines and the RX checker at 97.5 % of branches.
+Every unit meets the target of 90 % of lines and 90 % of branches in these runs. Of the 10 uncovered items, 3 are unreachable by design and 7 are reachable. The figures count every item, waived or not. The lowest units are the common modules at 98.4 % of lines and the RX checker at 97.5 % of branches.
 
 3.1 Merged with make long
 -------------------------
@@ -170,36 +170,35 @@ Lane receive            100.0%        100.0%        97.7%         97.7%
 FEC decoder             100.0%        100.0%        100.0%        100.0%
 RX checker              100.0%        100.0%        97.5%         97.5%
 Reorder buffer          100.0%        100.0%        100.0%        100.0%
-Power and link manager  98.3%         98.3%         98.5%         98.5%
+Power and link manager  99.6%         99.6%         98.6%         98.6%
 Registers and counters  100.0%        100.0%        99.2%         99.2%
 Top level               100.0%        100.0%        100.0%        100.0%
 Common                  98.4%         98.4%         100.0%        100.0%
-Whole design            99.5%         99.5%         99.1%         99.1%
+Whole design            99.8%         99.8%         99.1%         99.1%
 ======================  ============  ============  ============  ============
 
-The long runs add no line, branch or functional bin to those of ``make test``. The merge leaves the same 13 uncovered items, 3 of them unreachable by design, and 87 of the 89 functional bins hit. The long runs alone hit 82 of the bins and leave 75 uncovered items, because they run only the top level.
+The long runs add no line, branch or functional bin to those of ``make test``. The merge leaves the same 10 uncovered items, 3 of them unreachable by design, and 87 of the 89 functional bins hit. The long runs alone hit 82 of the bins and leave 74 uncovered items, because they run only the top level.
 
 4 Uncovered lines and branches
 ==============================
 
 Every line and branch that no run of section 3 hit is listed in the table below, with the reason of ``scripts/coverage_reasons.tsv`` on that commit. Consecutive lines of one file with one reason share a row, and a branch is named by its arm. An item without an entry in the reasons file is reported as reachable with no reason.
 
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
-File                      Lines    Items             Reason
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
-rtl/common/jj_pkg.sv      67-68    line              Reachable, not yet tested
-rtl/ctrl/jj_idle_ctl.sv   114      branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
-rtl/ctrl/jj_power_mgr.sv  396      branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
-rtl/ctrl/jj_power_mgr.sv  645      line              Unreachable: the eight states fill the 3-bit state register
-rtl/ctrl/jj_regs.sv       266      branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
-rtl/ctrl/jj_train_ctl.sv  164-166  line              Reachable, not yet tested
-rtl/ctrl/jj_width_ctl.sv  370      branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
-rtl/rx/jj_lane_deskew.sv  182      branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
-rtl/rx/jj_lane_rx.sv      328      branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
-rtl/rx/jj_rx_check.sv     237      branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
-========================  =======  ================  ==========================================================================================================================================================================================================================================================================================================================================
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
+File                      Lines  Items             Reason
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
+rtl/common/jj_pkg.sv      67-68  line              Reachable, not yet tested
+rtl/ctrl/jj_idle_ctl.sv   114    branch else       Reachable, not yet tested: the 20-bit quiet count saturates only after about a million consecutive quiet cycles
+rtl/ctrl/jj_power_mgr.sv  396    branch cond_then  Unreachable: the register file never passes a RETRY_TIMEOUT of 0, it maps 0 to 1
+rtl/ctrl/jj_power_mgr.sv  645    line              Unreachable: the eight states fill the 3-bit state register
+rtl/ctrl/jj_regs.sv       266    branch cond_then  Reachable, not yet tested: an event counter saturating at 2^32 events, too many for simulation
+rtl/ctrl/jj_width_ctl.sv  370    branch else       Reachable, not yet tested: the 20-bit receive timer saturates only with TRAIN_TIMEOUT 0 and a change that neither aligns nor switches nor hears another request
+rtl/rx/jj_lane_deskew.sv  182    branch cond_else  Reachable, not yet tested: the held path runs only on flit words, so it needs a lane that deskews while the other lanes carry flits, later than every deskewed lane while another lane waits 8 words, as a returning lane of a widening outside the 8-word range would. In training every word is a training word and takes the path above
+rtl/rx/jj_lane_rx.sv      328    branch else       Reachable, not yet tested: deskewed lanes whose first word is not a training word on lane 0
+rtl/rx/jj_rx_check.sv     237    branch else       Unreachable: a timer at 0 is always reloaded, because with no sequence missing it is loaded every cycle, and with one missing it expires, which is a go-back trigger and loads it, unless a fill in that cycle loads it
+========================  =====  ================  ==========================================================================================================================================================================================================================================================================================================================================
 
-Lines 67 and 68 of the package are the two lines of the lane FIFO depth function, which is evaluated at elaboration only, so no run records them. Lines 164 to 166 of the training control clear the record of the far first flit when far training words arrive after that flit while this end still trains, which starts a new far training. The CI run of commit 3a1d593 hit them, and no test of this version reaches them. The far ALIGNED rule of this version makes an end count its sequences only while the far mark is 1, and the tests that took that path no longer leave the far end done first and training again while this end trains. The power manager unit tests ``far_trains_again_aligned`` and ``far_trains_again_mark_falls`` were written for this case after these runs. Run alone at ``test_power_mgr[16]`` with coverage, each hits the block of these lines once, and the other tests of that testbench leave them uncovered. Both pass at LANES 4, 8 and 16 and are part of ``make test`` from commit 0cf96b7.
+Lines 67 and 68 of the package are the two lines of the lane FIFO depth function, which is evaluated at elaboration only, so no run records them. Lines 164 to 166 of the training control, which clear the record of the far first flit when far training words arrive after that flit while this end still trains, were missed by the runs of commit ce525ee, and the power manager unit tests ``far_trains_again_aligned`` and ``far_trains_again_mark_falls``, written for that case, hit them in this run.
 
 An arm of a function whose only statement is a return statement records no hit in Verilator 5.052, even when it runs. This was checked with a small module holding a case statement and an if chain of that form, called with every argument. The arms that end in a return statement read zero, and the same functions written with a result variable and one return statement at their end counted every arm. In the package testbench 12 calls of ``gf_mul`` have a zero operand (1,792 calls in all, of which 1,780 take the else arm), and the if arm reads zero. The arms of ``window_of`` in ``jj_retry_ctrl``, ``own_depth`` in ``jj_power_mgr``, and ``width_clamp`` and ``gf_mul`` in ``jj_pkg`` are of this form. They were listed as reachable and counted as misses, because no run recorded them. They are now written with a result variable and one return, their reasons are removed, and the run of section 3 records every one of their arms.
 
@@ -210,44 +209,44 @@ The else arm of the go-back timer in ``jj_rx_check`` is unreachable by design. T
 5 Functional coverage results
 =============================
 
-The functional bins were counted over the 200 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
+The functional bins were counted over the 203 top-level runs of the same ``make test`` at LANES 16, 8 and 4, of which 87 of 89 bins were hit. The count of every bin is listed in the table below, produced by ``scripts/coverage.py``.
 
 ====================================  =======
 Bin                                   Hits
 ====================================  =======
-credit.class0_zero_while_other_flows  91
-credit.class1_zero_while_other_flows  92
-credit.class2_zero_while_other_flows  83
-credit.class3_zero_while_other_flows  81
+credit.class0_zero_while_other_flows  155
+credit.class1_zero_while_other_flows  156
+credit.class2_zero_while_other_flows  147
+credit.class3_zero_while_other_flows  145
 header.ack_wrap                       123
 header.credit_wrap.class0             154
 header.credit_wrap.class1             143
-header.credit_wrap.class2             101
+header.credit_wrap.class2             100
 header.credit_wrap.class3             86
-header.received.CREDIT                1707766
+header.received.CREDIT                1732998
 header.received.IDLE_ACK              4467
 header.received.IDLE_NAK              37
 header.received.IDLE_REQ              182
-header.received.INIT_DONE             1029
+header.received.INIT_DONE             1169
 header.received.NOP                   24
-header.received.RETRAIN               238
-header.received.RETRY_GO_BACK         88
-header.received.RETRY_SELECTIVE       453
-header.received.WIDTH_GRANT           452
-header.received.WIDTH_REQ             588
-header.received.WIDTH_SWITCH          12848
-header.sent.CREDIT                    1711168
+header.received.RETRAIN               267
+header.received.RETRY_GO_BACK         86
+header.received.RETRY_SELECTIVE       455
+header.received.WIDTH_GRANT           453
+header.received.WIDTH_REQ             599
+header.received.WIDTH_SWITCH          12910
+header.sent.CREDIT                    1736402
 header.sent.IDLE_ACK                  4494
 header.sent.IDLE_NAK                  37
 header.sent.IDLE_REQ                  372
-header.sent.INIT_DONE                 1032
+header.sent.INIT_DONE                 1172
 header.sent.NOP                       miss
-header.sent.RETRAIN                   239
-header.sent.RETRY_GO_BACK             89
-header.sent.RETRY_SELECTIVE           463
-header.sent.WIDTH_GRANT               486
-header.sent.WIDTH_REQ                 775
-header.sent.WIDTH_SWITCH              13044
+header.sent.RETRAIN                   268
+header.sent.RETRY_GO_BACK             87
+header.sent.RETRY_SELECTIVE           465
+header.sent.WIDTH_GRANT               487
+header.sent.WIDTH_REQ                 786
+header.sent.WIDTH_SWITCH              13106
 idle.crossing_retry                   1
 idle.crossing_width                   151
 idle.entry                            226
@@ -259,24 +258,24 @@ idle.wake.retrain_req                 5
 idle.wake.return_pending              5
 idle.wake.tx_tvalid                   56
 idle.wake.tx_wake                     20
-packet.length_4KiB                    4187
-packet.length_64B                     20306
-packet.length_mix                     61491
+packet.length_4KiB                    4257
+packet.length_64B                     20541
+packet.length_mix                     62190
 retrain.crc_hit                       53
 retrain.health_hit                    2
-retrain.lane_lost                     61
-retrain.retrain_req                   111
-retrain.retrain_rx                    21
-retrain.ts_in_flits                   226
+retrain.lane_lost                     69
+retrain.retrain_req                   132
+retrain.retrain_rx                    24
+retrain.ts_in_flits                   245
 retry.go_back.beyond_window           2
 retry.go_back.rob_full                miss
 retry.go_back.second_loss             27
-retry.go_back.table_full              58
+retry.go_back.table_full              56
 retry.go_back.timer                   2
-retry.holes_tracked.1                 20202
-retry.holes_tracked.2                 4008
-retry.holes_tracked.3                 3641
-retry.holes_tracked.4                 3006
+retry.holes_tracked.1                 20285
+retry.holes_tracked.2                 3978
+retry.holes_tracked.3                 3651
+retry.holes_tracked.4                 3013
 retry.retransmission_lost.go_back     114
 retry.retransmission_lost.selective   31
 retry.selective_repeated              64
@@ -284,16 +283,16 @@ seq.sent_1023                         114
 seq.wrap_to_0                         114
 width.countdown_header_lost           196
 width.fail                            18
-width.lanes16.x16_to_x2               11
-width.lanes16.x16_to_x4               37
+width.lanes16.x16_to_x2               10
+width.lanes16.x16_to_x4               39
 width.lanes16.x16_to_x8               70
 width.lanes16.x2_to_x16               14
 width.lanes16.x2_to_x4                7
 width.lanes16.x2_to_x8                6
-width.lanes16.x4_to_x16               31
+width.lanes16.x4_to_x16               32
 width.lanes16.x4_to_x2                12
-width.lanes16.x4_to_x8                7
-width.lanes16.x8_to_x16               57
+width.lanes16.x4_to_x8                6
+width.lanes16.x8_to_x16               58
 width.lanes16.x8_to_x2                2
 width.lanes16.x8_to_x4                14
 width.lanes4.x2_to_x4                 24

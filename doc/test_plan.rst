@@ -873,7 +873,7 @@ No row's old or new text has been rewritten. The changes made to rows after thei
 - Added by hand: M137 and M138 were written on the bank address lines of the retry controller changed in this version, beside M136 from ``scripts/mutants.py draw --since``. The draw takes one row per line and finds no operator on the bank_addr line, whose arms hold part selects, so M137 swaps those arms and M138 reads read_issue for read_want on the line of M136.
 - Drawn on changed lines: M146 to M151 were drawn with ``scripts/mutants.py draw --since`` on the lines of the training control changed for design review row X1, after M144 and M145 were written on the lines that took the jobs of M101 and M131.
 - Drawn on changed lines: M155 to M166 were drawn with ``scripts/mutants.py draw --since 7ff3b0e``, one draw for each group of files named with ``--files``. They fall on the power manager (among them the line that computes width_tx_keep), the width control, lane receive and alignment, the span select, the reorder buffer and slice, the TX slot banks and the lane FIFO depth of the package. The draw finds no operator on the changed lines of the FEC decoder and the CRC pipe, and the one line of the CRC slice that it can mutate already carries M03.
-- Drawn on changed lines: M167 to M176 were drawn with ``scripts/mutants.py draw --since b2e545c`` on the lines of the training, width and idle controls, the CONTROL arbiter, the power manager, lane transmit, the message scheduler and the APB crossing changed for design review rows Z1 to Z7. The draw found an operator on changed lines of the first six alone. The power manager unit test took the place of the top-level width and idle tests in M167 to M169, M171, M174 and M175 before their first run, because the cases of rows Z6 and Z7 are in that test. M94 and M103 were dropped with their lines, which the IDLE_ACK repeat of row Z7 rewrote.
+- Drawn on changed lines: M167 to M176 were drawn with ``scripts/mutants.py draw --since b2e545c`` on the lines of the training, width and idle controls, the CONTROL arbiter, the power manager, lane transmit, the message scheduler and the APB crossing changed for design review rows Z1 to Z7. The draw found an operator on changed lines of the first six alone. The power manager unit test took the place of the top-level width and idle tests in M167 to M169, M171, M174 and M175 before their first run, because the cases of rows Z6 and Z7 are in that test. M94 and M103 were dropped with their lines, which the IDLE_ACK repeat of row Z7 rewrote. M177 to M180 were drawn with ``scripts/mutants.py draw --files rtl/ctrl/jj_power_mgr.sv --since dbcc593`` on the lines of the lane enables changed so that a training lane stays enabled to the end of its sequence, and the power manager unit test kills each of them.
 - Numbered: M140 to M143 were drawn as the next four rows and numbered from M140, clear of rows drawn on another branch at the same time. M139 was never used.
 - Status rewritten: M18 was waived without a proof and M61 survived. Both were then proved and counted as the two waivers, and are now proved rows. M36 and M48, waived without a proof, and the survivor M75 were dropped while their lines stood in the RTL.
 
