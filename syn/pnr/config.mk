@@ -78,13 +78,12 @@ export MACRO_PLACEMENT_TCL = $(JJ_ROOT)/syn/pnr/macros.tcl
 export PRE_CTS_TCL          = $(JJ_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JJ_ROOT)/syn/pnr/route_repair.tcl
 
-# In a reorder half detailed routing took 10 ps from the hold slack of the
-# macro write data that the repair after global routing had left at zero,
-# so that repair aims 15 ps above zero. The same margin in the repair after
-# the clock tree doubles the hold buffers, and placement cannot legalize
-# them all.
+# In a reorder half detailed routing takes 10 to 20 ps from the hold slack
+# of the macro write data that the repair after global routing leaves, so
+# that repair aims 25 ps above zero. A margin in the repair after the clock
+# tree doubles the hold buffers, and placement cannot legalize them all.
 ifneq ($(filter jj_reorder_half_even jj_reorder_half_odd,$(UNIT)),)
-export JJ_ROUTE_HOLD_MARGIN = 15
+export JJ_ROUTE_HOLD_MARGIN = 25
 endif
 
 # The reset synchronizer and the clock gate are a few cells, and a core
