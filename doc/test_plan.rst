@@ -912,19 +912,19 @@ M22 is the same fault on the same line as M38, and M40 has the effect of M77 on 
 7.3 State of the table
 ----------------------
 
-The state of the table is listed below. M167 to M176 were run with ``scripts/mutants.py run`` on the RTL of this version, and the CI run of commit cec24a3 found M167 and M176 surviving. M176 is now killed by the power manager unit test ``far_mark_from_lane_zero``, and M160 and M167 are proved, each run alone with ``scripts/mutants.py run`` or ``prove`` on that RTL. The rows of the training, width and idle controls, the CONTROL arbiter and the power manager that the mends of rows Z1 to Z7 moved or whose files they changed were run again as far as listed in the commits that moved them. The proofs of M61, M105, M110, M112, M129 and M146 were run again on that RTL with ``scripts/mutants.py prove``, and M111 as named in the README. The other rows keep the status of their last run on an earlier version. ``make mutants`` runs every live row and every proof and prints the count of each status, and its run on this version is that of CI.
+The state of the table is listed below, as the CI run of commit b7d12a7, on the RTL of this version, left it. M167 to M176 were drawn on the lines changed for design review rows Z1 to Z7, and the CI run of commit cec24a3 found M167 and M176 surviving. M176 is now killed by the power manager unit test ``far_mark_from_lane_zero``, and M160 and M167 are proved. M177 to M180 were drawn on the lines of the lane enable change of this version and are killed by the power manager unit test. ``make mutants`` runs every live row and every proof and prints the count of each status.
 
 ==========  ====  ================================================================
 Status      Rows  Remark
 ==========  ====  ================================================================
-Killed      133   Each by a test named in its row
+Killed      137   Each by a test named in its row
 Proved      11    M18, M61, M105, M110, M111, M112, M129, M138, M146, M160 and
                   M167
 Waived      0
 Survived    0
 Dropped     31    Line gone or no build, among them M36, M48 and M75, which come
                   back as rows of their own, and the rows listed in section 7.2
-Total       175
+Total       179
 ==========  ====  ================================================================
 
 M176 sets peer_aligned at the start of a training, so the far ALIGNED mark counts as 1 until the first far word on lane 0. The power manager unit test ``far_mark_from_lane_zero`` rejects the far training words of a retrain on lane 0 for 80 sequences while lane 1 receives them and both lanes stay aligned, and expects the retrain to go on and to end no earlier than 64 sequences after the first far word on lane 0 with ALIGNED = 1. The mutant completes the retrain on lane 1 words alone. The two-end test ``test_retrain_far_widen`` also kills M176 at LANES 16 and 8, run against that test alone, where the retrains requested at end a from the far grant on send 33 to 63 whole sequences after the far mark where 64 are due. The row keeps the unit test.

@@ -58,7 +58,7 @@ Builds are named LANES-DEPTH-CLASSES. Simulation models, logs and reports go und
 
 ## 3 Measured results
 
-This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit cc7866a. Against commit 6feb198 the power manager keeps every lane that trains enabled to the end of its training sequence, so a widening dropped by a retrain, a link-down or its grant timeout, and a write of LINK_EN to 0 during a training, end the training words of each lane at its RESEED word, as section 5.5 of the Juja-DLL Interface Specification requires, and the training words that this leaves in DISABLED carry LIVE = 0. `test_widening_dropped`, which failed on the earlier RTL, passes, and `test_disable_in_training` and the power manager unit test `training_lanes_end_on_reseed` fail on that RTL and pass on this one. Against commit 3a1d593 it also mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The power manager was laid out again on the RTL of this version and passes, and its routed netlist passes all 57 tests of its unit testbench. The part `jj_reorder_half_even` and its twin were laid out to the end for the first time and miss hold at the fast corner by 0.04 ps at one endpoint in the best of three attempts, which is listed in section 4. `make synth` of the whole block on commit cc7866a meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran on commit 7cb3060, whose RTL is that of this version, and gave every figure of the earlier runs again. `make test` and `make long` passed, all 302 and all 73 of their tests, on commit 744903b, where their coverage was measured. `.ci/run` on a clean clone of commit cc912c4, with the RTL of commit 6feb198, CI=true, no standard input and an empty HOME passed lint, elab, `make test`, coverage, formal and mutants in 3,951 s, and it has not yet run on the RTL of this version. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
+This version is a release candidate, with the layout of the 4-64-4 build open (section 4). Its RTL is that of commit cc7866a. Against commit 6feb198 the power manager keeps every lane that trains enabled to the end of its training sequence, so a widening dropped by a retrain, a link-down or its grant timeout, and a write of LINK_EN to 0 during a training, end the training words of each lane at its RESEED word, as section 5.5 of the Juja-DLL Interface Specification requires, and the training words that this leaves in DISABLED carry LIVE = 0. `test_widening_dropped`, which failed on the earlier RTL, passes, and `test_disable_in_training` and the power manager unit test `training_lanes_end_on_reseed` fail on that RTL and pass on this one. Against commit 3a1d593 it also mends the cases of rows Z1 to Z7 and Z10 of the Juja-DLL Design Review: a receive lane lost late in a training, a lane lost before the far end's first flit, a restart of one end while the link sleeps, an APB reset during an access, the flits and the width change of a link-down, and the IDLE_ACK repeats, each with a test that fails on the RTL without the mend. The constraints bound the APB crossing (row Z9), and the overlap of the unit port budgets is listed in section 4 (row Z8). Every feature of section 1 is in the RTL and tested at the top level. The power manager was laid out again on the RTL of this version and passes, and its routed netlist passes all 57 tests of its unit testbench. The part `jj_reorder_half_even` and its twin were laid out to the end for the first time and miss hold at the fast corner by 0.04 ps at one endpoint in the best of three attempts, which is listed in section 4. `make synth` of the whole block on commit cc7866a meets setup and hold at both corners at 16-256-4 and at 4-64-4, every unit timed alone included, apart from the replay macro data pins at 4-64-4, whose hold at the fast corner is left to layout. `make gls-top` passed on the netlist of that RTL at 4-64-4. `make measure` at LANES 16, 8 and 4 ran on commit 7cb3060, whose RTL is that of this version, and gave every figure of the earlier runs again. `make test` and `make long` passed, all 302 and all 73 of their tests, on commit 744903b, where their coverage was measured. `.ci/run` on a clean clone of commit b7d12a7, whose RTL is that of this version, with CI=true, no standard input and an empty HOME passed lint, elab, `make test` (302 tests passed), coverage, formal and mutants in 3,753 s. The known issues of section 4 hold no case in the RTL that loses, repeats or corrupts a flit or hangs the link. The netlists synthesized before commit 3a1d593 give wrong words on a lane deskewed by 5 to 8 words, and the whole-block netlists named above were synthesized after it.
 
 The figures below were measured by the make target named in each row, each on the commit that the row gives. The `make coverage` rows come from runs of `make test` and `make long` on commit 744903b, and the `make formal` row from the CI run of commit cc912c4. The `make measure` rows were measured on commit 7cb3060, whose RTL is that of this version, at 16-256-4 and, for the latency and the width-change stall, at 8-256-4 and 4-256-4 with the lane FIFO sized from LANES, using the `MEASURE_LANES` option (741 s, 131 s and 91 s). Every figure is the same as in the runs on commits 671046c and 4471c80. The Interface Specification states the latency limits at x16 (Juja-DLL Interface Specification, section 2.8), while the requirements give them with no width, so the latency of a narrower build is compared with the same limits and misses them below x8. The `make model` row holds for this version, because the models have not changed since it was measured. The proofs and the layout rows give the version of each run. Each error-rate row counts 200 bad flits in each direction, measured as described in the Juja-DLL Test Plan, section 5.
 
@@ -85,9 +85,9 @@ The figures below were measured by the make target named in each row, each on th
 | Layout at 533 MHz, WC and BC, 4-64-4 unit by unit | routed, no DRC violation, setup and hold met | not met: 26 of the 30 units and parts pass on the RTL of this version. The units changed in this version and since commit 3a1d593 pass on its RTL and constraints: jj_power_mgr (cc7866a, 4,206 cells, WC setup 210.0 ps and hold 60.5 ps, BC setup 502.4 ps and hold 44.2 ps), jj_msg_sched (dcf74b6, 774 cells, WC 344.0 and 63.1 ps, BC 558.6 and 47.2 ps), jj_apb_cdc (6ba7ab9, 693 cells, WC 1,067.0 and 56.8 ps, BC 1,200.7 and 47.3 ps) and jj_lane_tx_stripe (671046c, 19,590 cells, WC 174.9 and 56.0 ps, BC 457.2 and 35.4 ps). jj_lane_fifo (671046c, 19,335 cells, WC 415.8 and 44.6 ps, BC 604.2 and 31.3 ps), jj_rx_check_low (e975af5, 26,563 cells, WC 576.2 and 21.9 ps, BC 911.4 and 16.9 ps), jj_flit_builder_low (e975af5, 29,176 cells, WC 635.4 and 41.0 ps, BC 908.7 and 15.7 ps), jj_tx_packer_write (e975af5, 33,306 cells, WC 21.1 and 66.1 ps, BC 614.7 and 43.8 ps), jj_rx_check_high (e975af5, 26,683 cells, WC 537.1 and 24.5 ps, BC 930.5 and 17.1 ps), jj_flit_builder_high (e975af5, 29,791 cells, WC 614.5 and 41.8 ps, BC 899.4 and 14.1 ps) and jj_tx_packer_read (e975af5, 34,296 cells, WC 59.2 and 102.9 ps, BC 474.2 and 41.6 ps) pass on their first layouts. jj_lane_rx_deskew passes with the fixed tap (b2e545c, 16,053 cells, WC 193.6 and 85.5 ps, BC 798.4 and 48.5 ps). jj_rs_enc (9e4fd29) passed on earlier RTL only. jj_reorder_half_even with its twin misses hold at BC by 0.04 ps at one endpoint in the best of three attempts (b85aa5b, 35,161 cells, WC setup 63.1 ps and hold 66.0 ps, BC setup 459.4 ps), and jj_lane_rx_align was stopped in detailed routing for memory and has not been laid out to the end (Juja-DLL Synthesis and Timing, sections 9.1 and 9.2) | `make pnr` |
 | Line and branch coverage of every unit, `make test`, and `make test` merged with `make long` | at least 90% of lines and of branches | lowest 98.4% of lines (common modules, where the lane FIFO depth function runs at elaboration only) and 97.5% of branches (RX checker), whole design 99.8% and 99.1%, from `JJ_COVERAGE=1 make test` on commit 744903b, whose RTL is that of this version. Merged with the 82 runs of `make long` on the same commit, every unit has the same figures (Juja-DLL Coverage, sections 3, 3.1 and 4) | `make coverage`, `make coverage COVERAGE_RUNS=test,long` |
 | Functional bins, `make test`, and merged with `make long` | every bin hit or listed with its reason | 87 of 89 hit in both, on commit 744903b, the two misses unreachable by design (Juja-DLL Coverage, section 5) | `make coverage` |
-| Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 188 s, in the CI run of commit cc912c4, and all 22 passed in 141 s on commit 45e23b8, whose RTL is that of this version | `make formal` |
+| Proofs | decided within the limit of each | 22 runs (proofs and cover runs, the reorder buffer by k-induction at DEPTH 64) pass in 161 s, in the CI run of commit b7d12a7 | `make formal` |
 | Software-request storms, 30,000 cycles, LANES 16, 8 and 4 | every run passes | 15 of 15 pass at seeds 1 to 5 on commit 0b6c5ae, 5 of 5 at seeds 7 to 9 (LANES 16) and seed 7 (LANES 8 and 4) on commit 9e4fd29, 17 of 17 at seeds 10 to 14 (LANES 16, 8 and 4) and seed 15 (LANES 16 and 8) on commit ae62f66, before the RX checker fixes, and 6 of 6 at seeds 16 and 17 (LANES 16, 8 and 4) on commit f7f6ec3, before the lane enable change of this version (`test_hunt_apb_storm_long`, run with JJ_SEED). On commit ae62f66 the other long hunts passed at one new seed each: `test_hunt_request_cluster_long` at LANES 16, 8 and 4, `test_hunt_rx_starve_long` at 16-256-4 and 16-64-256-4, and the 4 idle and 7 width faults of `test_hunt_idle_fault_builds` and `test_hunt_width_fault_builds` at LANES 8 and 4. On commit f7f6ec3 `test_hunt_rx_starve_long[16-256-4]` passed at seed 25. `test_hunt_request_cluster_long[16]` at seed 25 failed in the link model, which took a countdown to start only at WIDTH_SWITCH 31 where the specification lets a RETRY stand in for it (section 8.4). With the model corrected, that run passes as `test_hunt_request_cluster_retry_first`, with `test_hunt_request_cluster_long[16]` at its own seed. On commit ce525ee, with the RTL before the lane enable change of this version, `JJ_COVERAGE=1 make long JOBS=2` passed all 73 of its tests in 1,394 s at their default seeds, `test_hunt_request_cluster_retry_first` and `test_hunt_request_cluster_long[16]` among them, and on commit 744903b, with the RTL of this version, it passed all 73 again in 1,241 s | `make long` |
-| Mutants | every survivor killed by a test or proved equivalent, at most two waived | met: in the CI run of commit cc912c4, on the RTL of commit 6feb198, 175 rows, 144 of them live: 133 killed, 11 proved equivalent by SymbiYosys, none surviving and none waived, in 2,472 s (Juja-DLL Test Plan, section 7.3). On the RTL of this version the 61 rows of the power manager and lane transmit, M177 to M180 among them, were run with `scripts/mutants.py run` and all were killed, and the 11 proofs pass with `scripts/mutants.py prove`. M167 to M176 were drawn on the RTL lines changed for the mends of design review rows Z1 to Z7, and M177 to M180 on those of the lane enable change. The CI run of commit cec24a3 had found M167 and M176 surviving. M176 is killed by the power manager unit test `far_mark_from_lane_zero`, and M160 and M167 are proved. | `make mutants` |
+| Mutants | every survivor killed by a test or proved equivalent, at most two waived | met: in the CI run of commit b7d12a7, the RTL of this version, 179 rows, 148 of them live: 137 killed, 11 proved equivalent by SymbiYosys, none surviving and none waived, in 2,407 s (Juja-DLL Test Plan, section 7.3). M167 to M176 were drawn on the RTL lines changed for the mends of design review rows Z1 to Z7, and M177 to M180 on those of the lane enable change of this version, which the power manager unit test kills. The CI run of commit cec24a3 had found M167 and M176 surviving. M176 is killed by the power manager unit test `far_mark_from_lane_zero`, and M160 and M167 are proved. | `make mutants` |
 | Protocol models | each run within 5 minutes | 21 variants, all as expected, longest 76 s | `make model` |
 
 Every enable of the power run is listed in the table below, as the share of cycles over a window of 20,000 cycles. Both ends run at x2 with 5.0% of the x16 payload ceiling offered in each direction.
@@ -136,4 +136,4 @@ The items below are open in this version. Each has its reason.
 | Channel skew draws | `random_skews` of the two-end channel model draws 0 to 8 words and a bit offset for each lane, so a lane can lie up to 127 bits beyond the 8 words of deskew that the Juja-DLL Interface Specification, section 2.6, requires. The lane receive unit testbench now keeps every lane within 8 words, and the channel model has not been changed. |
 | Measure tests at narrow builds | The latency checks of the measure tests compare every build against the limits that hold at x16, so `make measure MEASURE_LANES=8` fails `measure_width_latency` (14 cycles at x4 after a narrowing), and `make measure MEASURE_LANES=4` fails `measure_latency` (14 cycles at x4) and `measure_width_latency` (18 cycles at x2 after a narrowing), on commit 671046c, as on commit 4471c80. The script prints these figures against the limits of x16, marks them MISSED and reports the failed runs. The requirements give the 12-cycle TX limit with no width, so these figures are misses of that target at x4 and x2, which are listed here and have not been fixed. The TX latency of the x16 build at x4 and x2 has not been measured. |
 | CI tools | `.ci/run` uses the Verilator, Yosys, slang, Verible, SymbiYosys and solvers of the machine, because the Debian packages are older or lack read_slang. A missing tool fails the run. |
-| CI time | The requirements aim CI at half an hour once every unit runs at the top level. `.ci/run` on a clean clone of commit cc912c4, on the RTL of commit 6feb198, with CI=true, no standard input and an empty HOME, on this machine with no other job running, passed every stage in 3,951 s, which misses that aim: `make test` took 1,216 s at 8 workers, `make formal` 188 s and `make mutants` 2,472 s, the rest being installation, lint, elab and coverage. The mutant stage runs 144 rows, each against its own tests, and the proofs of 11 rows, and has not been cut down. |
+| CI time | The requirements aim CI at half an hour once every unit runs at the top level. `.ci/run` on a clean clone of commit b7d12a7, the RTL of this version, with CI=true, no standard input and an empty HOME, on this machine with no other job running, passed every stage in 3,753 s, which misses that aim: `make test` took 1,099 s at 8 workers, `make formal` 161 s and `make mutants` 2,407 s, the rest being installation, lint, elab and coverage. The mutant stage runs 148 rows, each against its own tests, and the proofs of 11 rows, and has not been cut down. |
