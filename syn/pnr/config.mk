@@ -78,7 +78,7 @@ export MACRO_PLACEMENT_TCL = $(JJ_ROOT)/syn/pnr/macros.tcl
 export PRE_CTS_TCL          = $(JJ_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(JJ_ROOT)/syn/pnr/route_repair.tcl
 
-# In a reorder half detailed routing takes 10 to 20 ps from the hold slack
+# In a reorder half detailed routing takes 10 to 25 ps from the hold slack
 # of the macro write data that the repair after global routing leaves, so
 # that repair aims 25 ps above zero. A margin in the repair after the clock
 # tree doubles the hold buffers, and placement cannot legalize them all.

@@ -107,7 +107,7 @@ The items below are open in this version. Each has its reason.
 
 | Item | Status |
 |---|---|
-| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 to 0.55 GB per thousand cells, 16.8 GB for `jj_tx_packer_write` and 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` and its twin route with no DRC violation and meet setup at both corners and hold at WC, and miss hold at BC at the write data of their bank macros, which detailed routing takes 10 to 20 ps from after the last hold repair of the flow. In three attempts with a hold margin for the repair after global routing of none, 15 ps and 25 ps, the miss was 10.2 ps at 85 endpoints, 3.0 ps at 25 and 0.04 ps at one (commit b85aa5b), and another run, with a margin of 20 ps in every repair, stopped in clock tree synthesis on hold buffers that placement could not legalize. `jj_lane_rx_align` (no overflow in global routing, an estimated 409.5 ps of setup slack) was stopped in detailed routing for memory, and runs of `jj_lane_fifo` and `jj_lane_tx_stripe` were stopped at the end of a session or when the machine was shut down before the runs that passed. None of these stopped runs counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Every part has had a layout run, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed runs of the routed jj_lane_fifo of this version and of jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
+| Layout (`make pnr`) | Open (Juja-DLL Synthesis and Timing, section 9). The RAM macros of a unit stand in two columns with a routing channel on their pin edges, and `jj_replay_buf` passes with them. Detailed routing needs about 0.4 to 0.55 GB per thousand cells, 16.8 GB for `jj_tx_packer_write` and 14.6 GB for a reorder half with its macros, so at most two large runs fit on a machine of 24 GB beside simulation. `jj_reorder_half_even` and its twin route with no DRC violation and meet setup at both corners and hold at WC, and miss hold at BC at the write data of their bank macros, which detailed routing takes 10 to 25 ps from after the last hold repair of the flow. In three attempts with a hold margin for the repair after global routing of none, 15 ps and 25 ps, the miss was 10.2 ps at 85 endpoints, 3.0 ps at 25 and 0.04 ps at one (commit b85aa5b), and another run, with a margin of 20 ps in every repair, stopped in clock tree synthesis on hold buffers that placement could not legalize. `jj_lane_rx_align` (no overflow in global routing, an estimated 409.5 ps of setup slack) was stopped in detailed routing for memory, and runs of `jj_lane_fifo` and `jj_lane_tx_stripe` were stopped at the end of a session or when the machine was shut down before the runs that passed. None of these stopped runs counts as an attempt. A part cut to the same netlist as another part (the second reorder half and slice and the second slot FIFO group) takes the row of the first once `make pnr` finds the two cuts equal. Every part has had a layout run, and `jj_rs_enc` passed on earlier RTL only. `make gls` passed on the routed jj_power_mgr, jj_msg_sched and jj_apb_cdc of this version, the mixed runs of the routed jj_lane_fifo of this version and of jj_lane_rx_deskew with the fixed tap, and earlier on jj_fec_dec, jj_rx_unpack, jj_regs, jj_replay_buf, jj_credit_mgr, jj_clock_gate, jj_reset_sync and the mixed run of jj_reorder_slice_0, each at the commit of its layout. A part of several instances or with the unit's own logic has no such run, so `make gls-<part>` stops with a message for it (Juja-DLL Synthesis and Timing, section 10). |
 | Hold at the fast corner in `make synth` | With ideal clocks a path without logic into a RAM macro pin can miss the macro's 50 ps hold at FF, so `make synth` reports hold at the macro pins apart (`macro-hold`) and leaves it to layout. At 4-64-4 on commit 87c3c29 the block misses it by 1.7 ps on the 1,920 data pins of the replay macros (5.3 ps in the unit run of `u_replay_buf`), which the routed jj_replay_buf meets with its hold buffers. In the full run at 16-256-4 on commit 87c3c29 no macro pin misses hold, with 7.7 ps at FF for the whole block and 12.6 ps for `u_replay_buf`. Any other hold miss fails `make synth`, and this includes the clock gating check of the ENA and SE pins of every ICG cell at either corner (Juja-DLL Synthesis and Timing, section 2.1). A miss forced in a scratch copy of the constraints made the row of `u_datapath_gate` read `violated`, where the rule before this check marked it `met`. `u_datapath_gate`, which missed hold at FF by 1.4 ps when the constraints timed its gated clock output as data, has a generated clock on that output and meets every check. |
 | Full-size synthesis | `make synth` of the whole `jj_dll` at 16-256-4 passed in one run on commit cc7866a, whose RTL is that of this version, with every unit and the whole block meeting setup and hold at both corners (Juja-DLL Synthesis and Timing, section 4). The margin is small. The whole block meets setup at the slow corner with 27.0 ps on a path that ends at the sleep register of replay bank 3, where the run of commit ae62f66 traced the worst path from a flop of the retry controller through `replay.new_ok` and `replay.new_take` in the flit builder. The cells of the path were not traced again. The reorder buffer meets setup with 140.3 ps at SS timed alone, where the run of commit 9d396c1 on the same reorder RTL gave 18.5 ps, and neither the difference nor its worst path was traced. The power manager timed alone meets setup with 146.0 ps, where it gave 210.5 ps on the RTL before the lane enable change of this version, on a path from port to port that the change does not touch, and why was not traced. |
 | Path lines of `make synth` | The `PATH` lines of an STA report name the start of a path by the net on the output of its first cell. For a flop on a gated clock that first cell is the ICG cell, because OpenSTA returns the path from the clock pin of the gate. The worst path of the whole block at 16-256-4 in the run of commit 9d396c1 was reported as starting at `u_datapath_gate/clk_gated`, and the depth column counted the ICG cell (43 where the path had 42 cells after its start flop). The start of the worst path of the run of commit 87c3c29 was not read. The slack figures are not affected. |
